@@ -1,0 +1,511 @@
+Interface specification
+=======================
+
+Ladoga-MIMO is one synchronous block with one clock and one active-low
+reset. Software places job descriptors in a ring in memory, the block
+fetches them over its AXI4 manager port, takes the job's data on three
+AXI4-Stream inputs, returns LLRs, equalized symbols or precoded vectors on
+two AXI4-Stream outputs, and writes one completion record per job back to
+memory. Registers and the interrupt are on APB4. Types and constants named
+here are those of ``ldg_pkg``. The arithmetic of every output is defined in
+the arithmetic specification.
+
+Ports
+-----
+
+The top level is ``ldg_top``. The AXI4, APB4 and stream ports are packed
+structs, passed as type parameters with the ``ldg_pkg`` types as defaults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - function
+   * - ``clk_i``
+     - in
+     - logic
+     - clock, 333 MHz
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous active-low reset, released synchronously inside
+   * - ``apb_req_i``
+     - in
+     - ``apb_req_t``
+     - APB4 completer request (PSEL, PENABLE, PWRITE, PADDR[11:0],
+       PWDATA[31:0], PSTRB[3:0], PPROT[2:0])
+   * - ``apb_rsp_o``
+     - out
+     - ``apb_rsp_t``
+     - PREADY, PRDATA[31:0], PSLVERR
+   * - ``axi_req_o``
+     - out
+     - ``axi_req_t``
+     - AXI4 manager AW, W, AR channels and BREADY, RREADY; 64-bit data,
+       64-bit address, 4-bit ID
+   * - ``axi_rsp_i``
+     - in
+     - ``axi_rsp_t``
+     - AWREADY, WREADY, B, ARREADY, R
+   * - ``rx_i``, ``rx_tready_o``
+     - in, out
+     - ``wide_in_t``
+     - received vectors, 1,024 bits
+   * - ``chan_i``, ``chan_tready_o``
+     - in, out
+     - ``wide_in_t``
+     - channel columns, 1,024 bits
+   * - ``sym_i``, ``sym_tready_o``
+     - in, out
+     - ``narrow_in_t``
+     - downlink layer symbols, 512 bits
+   * - ``llr_o``, ``llr_tready_i``
+     - out, in
+     - ``narrow_out_t``
+     - LLRs or equalized symbols, 512 bits with TKEEP
+   * - ``pre_o``, ``pre_tready_i``
+     - out, in
+     - ``wide_out_t``
+     - precoded vectors, 1,024 bits
+   * - ``irq_o``
+     - out
+     - logic
+     - level interrupt, high while any enabled status bit is set
+
+Stream beats
+------------
+
+Every complex value on a stream is a 32-bit word with I in bits [15:0] and
+Q in bits [31:16], both Q4.11. Word w of a beat lies in bits
+[32w+31:32w].
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - beats per item
+     - beat contents
+     - TLAST
+   * - received vectors
+     - 2 per RE
+     - beat 0 antennas 0..31, beat 1 antennas 32..63
+     - last beat of the last RE of each OFDM symbol
+   * - channel columns
+     - 2 per column, U columns per bundle
+     - beat 0 antennas 0..31, beat 1 antennas 32..63 of column u
+     - last beat of the last column of each bundle
+   * - layer symbols
+     - 1 per RE
+     - word u is the symbol of layer u (unit power, Q4.11)
+     - last beat of the last RE of each OFDM symbol
+   * - LLRs
+     - ceil(bytes / 64) per RE
+     - LLR bytes of the RE, layer 0 first, output bit 0 of each layer first,
+       byte k in bits [8k+7:8k]
+     - last beat of the last RE of each OFDM symbol
+   * - equalized symbols
+     - 1 per RE for U <= 8, else 2
+     - 8 bytes per layer: I [15:0], Q [31:16], rho_mant [47:32],
+       rho_exp [55:48], flags [63:56] (bit 0 zero column); layers 0..7 in
+       the first beat
+     - as for LLRs
+   * - precoded vectors
+     - 2 per RE
+     - beat 0 antennas 0..31, beat 1 antennas 32..63
+     - last beat of the last RE of each OFDM symbol
+
+Antennas at or above the job's active count B are ignored on input and
+zero on output, but every item always has its full number of beats. An RE
+with U layers of modulation m_u carries ``2 * sum(m_u)`` LLR bytes; every
+RE starts a new beat, and TKEEP is set for exactly the bytes that carry
+data (unused bytes are zero). Equalized-symbol beats set TKEEP for 8U bytes
+in total. Precoded beats have no TKEEP.
+
+REs of a job arrive in symbol order, subcarriers ascending from 0 to
+``bundle_size * bundle_count - 1``. Bundle j of the job is subcarriers
+``j * bundle_size`` to ``(j + 1) * bundle_size - 1`` and its channel sits in
+buffer bundle ``first_bundle + j``. Outputs leave in the same order, and
+jobs leave in descriptor order on both output streams together, so a stalled
+LLR stream also holds a following downlink job.
+
+TUSER
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - bits
+     - field
+   * - inputs (``in_user_t``)
+     - [0]
+     - ``sof``, start of job: set on the first beat of a job, clear on all
+       others
+   * -
+     - [8:1]
+     - ``tag``, the job tag, checked on a beat with sof set
+   * -
+     - [16:9]
+     - ``exponent`` (signed): the block exponent e_y on the first beat of
+       every RE (received vectors), the bundle exponent e_h on the first
+       beat of every bundle (channel columns); ignored elsewhere
+   * - outputs (``out_user_t``)
+     - [0]
+     - ``sof`` on the first beat of a job
+   * -
+     - [8:1]
+     - ``tag`` of the job, on every beat
+   * -
+     - [9]
+     - ``aborted``: the beat closes a packet cut short by an abort
+   * -
+     - [10]
+     - ``symbols``: the job outputs equalized symbols instead of LLRs
+
+The job tag is the low 8 bits of the job's descriptor index.
+
+Job descriptor
+--------------
+
+A descriptor is 64 bytes, little-endian, aligned to 64 bytes. Reserved
+fields are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+     - legal values and meaning
+   * - 0 [1:0]
+     - mode
+     - 0 uplink MMSE, 1 uplink box, 2 downlink RZF
+   * - 0 [2]
+     - out_symbols
+     - uplink: 0 LLRs, 1 equalized symbols with SINR. Must be 0 for downlink
+   * - 1
+     - layers
+     - U, 1..16
+   * - 2
+     - iterations
+     - K, 1..8
+   * - 3
+     - antennas
+     - B, 16, 32 or 64
+   * - 4
+     - bundle_size
+     - subcarriers per bundle, 1..12
+   * - 5
+     - symbols
+     - OFDM symbols in the job, 1..16
+   * - 6..7
+     - first_bundle
+     - first buffer bundle of the job
+   * - 8..9
+     - bundle_count
+     - 1..288; ``[first_bundle, first_bundle + bundle_count)`` must lie
+       inside the job direction's part of the buffer
+   * - 10
+     - e_ref
+     - signed reference exponent of the received vectors
+   * - 12..13, 14
+     - reg_mant, reg_exp
+     - regularizer ``reg_mant * 2^reg_exp`` (signed exponent): N0 for the
+       uplink, beta for the downlink. reg_mant must not be 0 in MMSE and
+       downlink mode
+   * - 16..17, 18
+     - inv_reg_mant, inv_reg_exp
+     - 1/N0 for the uplink SINR, ``inv_reg_mant * 2^inv_reg_exp``
+   * - 20..23
+     - inv_re_count
+     - ``round(2^32 / (symbols * bundle_size * bundle_count))``, UQ0.32,
+       for the SINR means
+   * - 24..27
+     - modulation
+     - 2 bits per layer, layer u in bits [2u+1:2u]: 0 QPSK, 1 16-QAM,
+       2 64-QAM, 3 256-QAM
+   * - 28..29
+     - amp_target
+     - downlink: target 2-norm of each precoded vector, UQ8.8
+   * - 32..47
+     - llr_scale
+     - one byte per layer, UQ3.5
+   * - 48..63
+     - reserved
+     -
+
+A descriptor that breaks any rule above is malformed. The checks are made
+in the order of the ``err_e`` codes (mode, layers, iterations, antennas,
+bundle size, symbols, bundle range, regularizer, output) and the first
+failing one is reported.
+
+Completion record
+-----------------
+
+One record of 128 bytes is written per job, little-endian, into the
+completion ring, in descriptor order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+     - meaning
+   * - 0..1
+     - index
+     - descriptor index
+   * - 4
+     - tag
+     - job tag
+   * - 5
+     - status
+     - 0 OK, 1 malformed descriptor, 2 AXI4 error, 3 aborted
+   * - 6
+     - flags
+     - bit 0 TLAST early or late on an input, bit 1 wrong tag or missing
+       start-of-job flag, bit 2 input saturation, bit 3 output saturation,
+       bit 4 zero column
+   * - 7
+     - error_code
+     - ``err_e`` code of the failed check (malformed or AXI4 error)
+   * - 12..15
+     - re_count
+     - REs output for the job
+   * - 16..19
+     - input_saturations
+     - received components saturated by alignment (saturating count)
+   * - 20..21
+     - output_saturations
+     - LLRs, symbol components or precoded components saturated
+   * - 22..23
+     - zero_columns
+     - flagged (bundle, layer) pairs
+   * - 24..25
+     - framing_errors
+     - input items padded or dropped because TLAST came early or late
+   * - 26..27
+     - tag_errors
+     - input beats dropped because their start-of-job flag or tag was not
+       the expected one
+   * - 28..31
+     - cycles
+     - cycles from the job's first accepted input beat to its last output
+       beat
+   * - 64..127
+     - sinr_mean
+     - per layer u at bytes 64+4u, the mean of rho_u over the job's REs,
+       UQ16.16 (zero for u >= U and for downlink jobs)
+
+Registers
+---------
+
+All registers are 32 bits. Unlisted offsets read as zero and respond with
+PSLVERR. The block inserts no wait states, so PREADY is high in every
+access phase outside reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4C440100
+   * - 0x004
+     - CONFIG
+     - RO
+     - [3:0] lanes, [8:4] contexts, [15:9] maximum antennas, [20:16]
+       maximum layers, [31:21] bundles
+   * - 0x008
+     - CTRL
+     - RW
+     - [0] ENABLE: fetch descriptors. [1] ABORT: write 1 to abort every job
+       in flight, reads 0. [2] RESTART: write 1 to leave the halted state,
+       reads 0
+   * - 0x00C
+     - STATUS
+     - RO
+     - [0] BUSY (a job is in flight), [1] HALTED (the ring stopped on an
+       error), [2] ABORTING
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - [0] JOB_DONE, [1] ERROR, [2] ABORT_DONE
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - same bits as IRQ_STATUS
+   * - 0x018, 0x01C
+     - DESC_BASE_LO, _HI
+     - RW
+     - descriptor ring base address, bits [5:0] read as zero
+   * - 0x020
+     - DESC_SIZE
+     - RW
+     - [15:0] ring entries, 1..65535
+   * - 0x024
+     - DESC_PROD
+     - RW
+     - [15:0] producer index, written by software
+   * - 0x028
+     - DESC_CONS
+     - RW
+     - [15:0] next descriptor to fetch; writable only while HALTED or not
+       ENABLE
+   * - 0x02C, 0x030
+     - CPL_BASE_LO, _HI
+     - RW
+     - completion ring base, bits [6:0] read as zero
+   * - 0x034
+     - CPL_SIZE
+     - RW
+     - [15:0] ring entries, 2..65535
+   * - 0x038
+     - CPL_PROD
+     - RO
+     - [15:0] next record to write
+   * - 0x03C
+     - CPL_CONS
+     - RW
+     - [15:0] consumer index, written by software
+   * - 0x040
+     - SPLIT
+     - RW
+     - [8:0] uplink bundles: buffer bundles below SPLIT are uplink, the rest
+       downlink. Reset value 144
+   * - 0x044
+     - ERROR_INFO
+     - RO
+     - [7:0] ``err_e`` code, [31:16] descriptor index of the last error
+   * - 0x048
+     - JOBS_DONE
+     - RO
+     - count of records written since reset
+   * - 0x100..0x11C
+     - BIT_ORDER
+     - RW
+     - word 2*mod + (o >> 2), byte o mod 4: ``bit_order_t`` of output bit o
+       of modulation mod
+
+Reset values are zero except SPLIT and BIT_ORDER, whose reset value is
+the canonical order of the arithmetic specification (I and Q label bits
+interleaved from the most significant). Rings are empty when the producer
+index equals the consumer index, so software keeps at most size - 1
+descriptors outstanding. The completion ring is full when
+``(CPL_PROD + 1) mod CPL_SIZE = CPL_CONS``. The block then waits before
+writing the next record, and everything behind that record waits too.
+
+Operation
+---------
+
+While ENABLE is set, the ring is not halted and a job slot is free, the job
+engine fetches the descriptor at DESC_CONS with one AXI4 INCR burst of
+eight 64-bit beats (ARID 0, ARSIZE 3, ARCACHE 0b0011), checks it, advances
+DESC_CONS and loads the job into the next of two job slots. The job's
+input may arrive on the streams before or after its descriptor is fetched.
+It is taken once the descriptor has been accepted. Two jobs can be in
+flight, so job N+1 (of any mode or size) starts while job N drains. A
+third waits until job N has written its record.
+
+When a job's last output beat has left, the engine writes the job's record
+with one INCR burst of sixteen beats (AWID 0, AWSIZE 3) at
+``CPL_BASE + 128 * CPL_PROD``, advances CPL_PROD and JOBS_DONE after the
+write response, and sets IRQ_STATUS.JOB_DONE. The block has at most one
+read and one write burst outstanding.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what the block does
+   * - malformed descriptor
+     - the job is not started. Once every earlier job has written its
+       record, a record with status 1 and the error code is written,
+       ERROR_INFO is set, IRQ_STATUS.ERROR is raised and the ring halts
+       (STATUS.HALTED). The job's tag is marked cancelled, so input beats of
+       that job are dropped silently. Software fixes the descriptor or moves
+       DESC_CONS past it and writes CTRL.RESTART
+   * - AXI4 error response on a descriptor read
+     - as a malformed descriptor, with status 2 and code ``ERR_AXI_READ``
+   * - AXI4 error response on a record write
+     - IRQ_STATUS.ERROR, ERROR_INFO with ``ERR_AXI_WRITE``, the ring halts.
+       CPL_PROD still advances past the record
+   * - TLAST early or late on an input
+     - counted in framing_errors and flagged. An item cut short by an early
+       TLAST is completed with zeros; beats after a missing TLAST are
+       dropped up to the next TLAST. The job's RE and column counts stay
+       exact, so its output count is exact
+   * - missing start-of-job flag or wrong tag
+     - the ingress drops beats until the expected job's first beat (sof set
+       and the expected tag). A dropped first beat of another job is counted
+       in the expected job's tag_errors and flagged, unless its tag is
+       cancelled. If the first beat of the job after the expected one
+       arrives instead, the ingress holds it, completes the expected job
+       with zero-filled REs (flag bit 1, status 0) and then takes the held
+       beat, so a lost flag never hangs the block
+   * - abort (CTRL.ABORT)
+     - fetching stops, open AXI4 bursts complete, the dispatcher stops
+       admitting and flushes its queues, every context retires without a
+       result, the reorder buffer drops its entries, an open output packet
+       is closed by a beat with TLAST and TUSER.abort set, every job in
+       flight gets a record with status 3, their buffer bundles are freed,
+       their tags are cancelled and IRQ_STATUS.ABORT_DONE is raised
+
+A tag stays cancelled until a descriptor with the same tag is accepted.
+Software must not reuse a descriptor index for a retry while the old job's
+input may still be sent, and a corrected descriptor must use a new index.
+
+Reset
+-----
+
+There is one clock and one reset, so no part of the block is ever in reset
+alone. ``rst_ni`` is also the reset of the AXI4 and AXI4-Stream interfaces
+and must be asserted together with the interconnect, the memory and every
+stream peer, because AXI4 cannot cancel a burst. To stop the block alone,
+software uses abort, which completes every open burst.
+
+While ``rst_ni`` is low and in the first cycle after it rises, every port
+holds its ready and valid outputs low: TREADY of the three inputs, TVALID of
+the two outputs, ARVALID, AWVALID, WVALID, BREADY, RREADY and PREADY. The
+reset is released through a two-stage synchronizer, so the block takes its
+first APB access or stream beat no earlier than the third rising edge after
+``rst_ni`` rises. An APB access started earlier is extended by PREADY low,
+never lost. After reset the ingress drops beats up to the next start-of-job
+flag, so a half-sent vector is never taken for a new one. All registers take
+their reset values and both rings restart at index 0.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - DESC_PROD written during a descriptor fetch
+     - the fetch completes. The new producer index is used for the next
+       fetch decision. No descriptor is fetched twice or skipped
+   * - abort during a descriptor fetch, a record write or a burst
+     - the burst completes with all its beats. A record being written is
+       completed and counted. Jobs not yet recorded get status 3
+   * - W1C clear of an IRQ_STATUS bit in the cycle a new event sets it
+     - the bit stays set
+   * - BIT_ORDER written while jobs run
+     - the table is copied into the job slot when a descriptor is accepted,
+       so a write affects only jobs accepted after it
+   * - SPLIT written while jobs run
+     - SPLIT is checked only when a descriptor is accepted. Jobs in flight
+       keep their bundles. Software changes SPLIT only while both
+       directions' jobs are idle
+   * - records of two jobs
+     - written in descriptor order, one burst at a time
+   * - the next job's channel for a bundle still read by the current job
+     - the writer waits until the bundle is free (the current job's last
+       symbol has been admitted past it and its fills have read it)
