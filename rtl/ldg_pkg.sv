@@ -127,6 +127,11 @@ package ldg_pkg;
   localparam int unsigned RECIP_EXP_W = 6;
   localparam int unsigned RECIP_LATENCY = 4;
 
+  typedef enum logic {
+    RECIP_FUNC_INV   = 1'b0,
+    RECIP_FUNC_ISQRT = 1'b1
+  } recip_func_e;
+
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic signed [RES_W-1:0] res_t;
   typedef logic signed [GRAD_W-1:0] grad_t;

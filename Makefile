@@ -1,0 +1,96 @@
+# Ladoga-MIMO build: lint, unit tests, elaboration checks and generated tables
+
+SHELL := /bin/bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD_DIR ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+SIM_TIMEOUT ?= 900
+
+DESIGN_F := rtl/ldg.f
+WAIVERS := rtl/lint_waivers.vlt
+TABLES := rtl/ldg_recip_tables.sv
+
+# Until ldg_top exists, every module of the design that nothing instantiates is a top
+LINT_TOPS ?= $(if $(wildcard rtl/ldg_top.sv),ldg_top,$(shell $(SLANG) -f $(DESIGN_F) 2>/dev/null | \
+  awk '/^Top level design units:/ {on = 1; next} on && NF == 1 {print $$1} on && NF != 1 {exit}'))
+
+SIM_FLAGS := --binary --timing --assert -O2 --build-jobs 2 \
+             --x-assign unique --x-initial unique
+SLANG_FLAGS := --color-diagnostics=false -Wextra -Wunassigned-variable -Werror
+
+# Each testbench folder adds its target to TESTS and its file list to LINT_BUILDS
+TESTS :=
+LINT_BUILDS :=
+-include $(wildcard dv/*/tb.mk)
+
+# Build a testbench from a file list and run it: $(call run_tb,NAME,FILE_LIST)
+define run_tb
+	@mkdir -p $(BUILD_DIR)/$(1)
+	@echo "build $(1)"
+	@$(VERILATOR) $(SIM_FLAGS) $(WAIVERS) -f $(2) --Mdir $(BUILD_DIR)/$(1)/obj -o sim \
+	  > $(BUILD_DIR)/$(1)/build.log 2>&1 || { cat $(BUILD_DIR)/$(1)/build.log; exit 1; }
+	@echo "run $(1)"
+	@timeout $(SIM_TIMEOUT) $(BUILD_DIR)/$(1)/obj/sim +verilator+rand+reset+2 \
+	  2>&1 | tee $(BUILD_DIR)/$(1)/sim.log
+	@grep -qx PASS $(BUILD_DIR)/$(1)/sim.log
+endef
+
+.PHONY: all lint lint-tables test elab tables clean
+
+all: lint test elab
+
+tables:
+	$(PYTHON) scripts/gen_recip_tables.py $(TABLES)
+
+lint-tables:
+	@mkdir -p $(BUILD_DIR)
+	@$(PYTHON) scripts/gen_recip_tables.py $(BUILD_DIR)/ldg_recip_tables.sv
+	@cmp $(BUILD_DIR)/ldg_recip_tables.sv $(TABLES) || \
+	  { echo "$(TABLES) differs from its generator, run make tables"; exit 1; }
+
+lint: lint-tables
+	@test -n "$(LINT_TOPS)" || { echo "no top module found in $(DESIGN_F)"; exit 1; }
+	@for top in $(LINT_TOPS); do \
+	  echo "verilator lint $$top"; \
+	  $(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) -f $(DESIGN_F) --top-module $$top; \
+	  echo "slang $$top"; \
+	  $(SLANG) $(SLANG_FLAGS) -q -f $(DESIGN_F) --top $$top; \
+	done
+	@for build in $(LINT_BUILDS); do \
+	  echo "verilator lint $$build"; \
+	  $(VERILATOR) --lint-only --quiet -Wall --timing $(WAIVERS) -f $$build; \
+	  echo "slang $$build"; \
+	  $(SLANG) $(SLANG_FLAGS) -q -f $$build; \
+	done
+
+# Run every test, then fail if any failed
+test:
+	@passed=0; failed=0; failures=""; \
+	for target in $(TESTS); do \
+	  if $(MAKE) --no-print-directory $$target; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); failures="$$failures $$target"; fi; \
+	done; \
+	if [ -n "$$failures" ]; then echo "failed:$$failures"; fi; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# read_slang ties undriven bits to x through a $$buf cell, which check does not report
+elab:
+	@test -n "$(LINT_TOPS)" || { echo "no top module found in $(DESIGN_F)"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/elab
+	@for top in $(LINT_TOPS); do \
+	  echo "elab $$top"; \
+	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$$top.log -p "read_slang -D SYNTHESIS -f $(DESIGN_F) \
+	    --top $$top; script syn/elab.ys; tee -q -o $(BUILD_DIR)/elab/$$top.buf dump t:\$$buf"; \
+	  if grep -A1 -E "connect .A [0-9]+'x+$$" $(BUILD_DIR)/elab/$$top.buf; then \
+	    echo "elab $$top: undriven bits"; exit 1; \
+	  fi; \
+	done
+
+clean:
+	rm -rf $(BUILD_DIR)
