@@ -399,7 +399,8 @@ Weighted symbol
 
 Symbol output
    The layer outputs x_I, x_Q, rho_mant and rho_exp. A saturated component
-   of x counts as an output saturation.
+   of x counts as an output saturation. A zero layer outputs zero in every
+   field and sets bit 0 of its flags byte.
 
 Per-axis max-log LLR
    The axis carries m bits. Level i in 0 .. 2^m - 1 is
@@ -423,8 +424,9 @@ LLR scale
 
 LLR
    ``L_j = clamp(round_shift(D_j * lam_mant, 11 - lam_exp), -127, 127)``.
-   Every LLR whose unclamped value lies outside [-127, 127] counts as an
-   output saturation.
+   Every per-axis LLR L_j of a non-zero layer whose unclamped value lies
+   outside [-127, 127] counts once as an output saturation, before the
+   bit-order table is applied. A saturated x is not counted in LLR mode.
 
 Bit order
    The layer outputs 2m LLRs. Output bit o takes entry o of the
@@ -436,6 +438,8 @@ Bit order
 
 SINR statistics
 ---------------
+
+Output saturations of a job are counted in 16 bits that stop at 65535.
 
 Per job and layer, with ``inv_re_count`` (UQ0.32) from the descriptor:
 

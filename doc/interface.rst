@@ -219,8 +219,8 @@ fields are ignored.
      - 1/N0 for the uplink SINR, ``inv_reg_mant * 2^inv_reg_exp``
    * - 20..23
      - inv_re_count
-     - ``round(2^32 / (symbols * bundle_size * bundle_count))``, UQ0.32,
-       for the SINR means
+     - ``min(round(2^32 / N), 2^32 - 1)`` with N = symbols * bundle_size *
+       bundle_count, UQ0.32, for the SINR means
    * - 24..27
      - modulation
      - 2 bits per layer, layer u in bits [2u+1:2u]: 0 QPSK, 1 16-QAM,
@@ -278,6 +278,7 @@ completion ring, in descriptor order.
    * - 20..21
      - output_saturations
      - LLRs, symbol components or precoded components saturated
+       (saturating count)
    * - 22..23
      - zero_columns
      - flagged (bundle, layer) pairs

@@ -4,3 +4,11 @@ rtl/ldg_ram_1p.sv
 rtl/ldg_ram_1r1w.sv
 rtl/ldg_reset_sync.sv
 rtl/ldg_recip.sv
+rtl/ldg_formatter_skid.sv
+rtl/ldg_formatter_fifo.sv
+rtl/ldg_formatter_pack.sv
+rtl/ldg_formatter.sv
+rtl/ldg_demap_layer.sv
+rtl/ldg_demap.sv
+rtl/ldg_precode_out.sv
+rtl/ldg_out.sv

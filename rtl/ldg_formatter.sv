@@ -1,0 +1,536 @@
+// Output formatter of both streams. Demapper halves are joined into an RE, packed towards
+// byte 0 and queued as one entry per RE, which leaves as one or two 512-bit beats.
+// Precoder halves are queued as one entry per 1,024-bit beat. The queues return credits to
+// the router, so nothing upstream ever stalls. After the last beat of a job has been taken
+// we offer its job_done record. A job's last beat enters an output buffer only while no
+// other job end is pending anywhere, so the records leave in job order.
+module ldg_formatter
+  import ldg_pkg::*;
+#(
+    parameter ldg_cfg_t CFG = LDG_CFG_DEFAULT,
+    parameter int unsigned LLR_DEPTH = 32,
+    parameter int unsigned PRE_DEPTH = 16
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  job_slots_t                 job_i,
+    // Demapper halves
+    input  logic                       llr_valid_i,
+    input  logic        [  SLOT_W-1:0] llr_slot_i,
+    input  logic                       llr_half_i,
+    input  logic                       llr_last_half_i,
+    input  logic                       llr_first_i,
+    input  logic                       llr_last_symbol_i,
+    input  logic                       llr_last_job_i,
+    input  logic        [NARROW_W-1:0] llr_data_i,
+    output logic                       llr_credit_o,
+    // Precoder halves
+    input  logic                       pre_valid_i,
+    input  logic        [  SLOT_W-1:0] pre_slot_i,
+    input  logic                       pre_half_i,
+    input  logic                       pre_first_i,
+    input  logic                       pre_last_symbol_i,
+    input  logic                       pre_last_job_i,
+    input  logic        [  WIDE_W-1:0] pre_data_i,
+    output logic                       pre_credit_o,
+    // Streams
+    output narrow_out_t                llr_o,
+    input  logic                       llr_tready_i,
+    output wide_out_t                  pre_o,
+    input  logic                       pre_tready_i,
+    output logic                       llr_re_done_o,
+    output logic                       pre_re_done_o,
+    // Job end
+    output job_done_t                  done_o,
+    output logic                       done_valid_o,
+    input  logic                       done_ready_i
+);
+
+  localparam int unsigned UnitW = 16;  // two LLR bytes, the smallest step of a layer
+  localparam int unsigned Units = 2 * NARROW_W / UnitW;
+  localparam int unsigned LayerUnits = Units / MAX_LAYERS;
+  localparam int unsigned ShiftW = $clog2(Units);
+  localparam int unsigned BeatBytes = NARROW_W / 8;
+  localparam int unsigned ByteCountW = $clog2(2 * BeatBytes + 1);
+
+  if (CFG.max_layers > MAX_LAYERS) begin : gen_layer_check
+    $error("ldg_formatter: more layers than an RE entry holds");
+  end
+
+  // ---------------------------------------------------------------------------
+  // LLR and symbol stream
+  // ---------------------------------------------------------------------------
+
+  // Per-slot layout: unit count of each layer and its distance from the fixed position
+  typedef struct packed {
+    logic [MAX_LAYERS-1:0][2:0] unit_count;
+    logic [MAX_LAYERS-1:0][ShiftW-1:0] gap;
+    logic [ShiftW:0] total;
+  } layout_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [TAG_W-1:0] tag;
+    logic symbols;
+    logic first;
+    logic last_symbol;
+    logic last_job;
+    logic [ByteCountW-1:0] bytes;
+  } llr_meta_t;
+
+  typedef struct packed {
+    llr_meta_t meta;
+    logic [2*NARROW_W-1:0] data;
+  } llr_entry_t;
+
+  typedef struct packed {
+    logic [NARROW_W-1:0] tdata;
+    logic [BeatBytes-1:0] tkeep;
+    out_user_t tuser;
+    logic tlast;
+    logic re_end;
+    logic re_first;
+    logic job_end;
+    logic [SLOT_W-1:0] slot;
+  } llr_beat_t;
+
+  // Units of one layer, and their sum within its block of four layers
+  typedef struct packed {
+    logic [MAX_LAYERS-1:0][2:0]   unit_count;
+    logic [MAX_LAYERS-1:0][3:0]   block_prefix;
+    logic [MAX_LAYERS/4-1:0][4:0] block_total;
+  } layout_part_t;
+
+  function automatic layout_part_t layout_part_of(logic [LAYER_CNT_W-1:0] layers, logic symbols,
+                                                  logic [MAX_LAYERS-1:0][1:0] modulation);
+    layout_part_t part;
+    logic [4:0] placed;
+    placed = '0;
+    for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
+      if (u % 4 == 0) begin
+        placed = '0;
+      end
+      if (LAYER_CNT_W'(u) >= layers) begin
+        part.unit_count[u] = 3'd0;
+      end else if (symbols) begin
+        part.unit_count[u] = 3'(LayerUnits);
+      end else begin
+        part.unit_count[u] = 3'(modulation[u]) + 3'd1;
+      end
+      part.block_prefix[u] = placed[3:0];
+      placed = placed + 5'(part.unit_count[u]);
+      part.block_total[u/4] = placed;
+    end
+    return part;
+  endfunction
+
+  function automatic layout_t layout_of(layout_part_t part);
+    layout_t layout;
+    logic [ShiftW:0] base;
+    base = '0;
+    for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
+      layout.unit_count[u] = part.unit_count[u];
+      layout.gap[u] = ShiftW'((ShiftW + 1)'(LayerUnits * u) - base -
+                              (ShiftW + 1)'(part.block_prefix[u]));
+      if (u % 4 == 3) begin
+        base = base + (ShiftW + 1)'(part.block_total[u/4]);
+      end
+    end
+    layout.total = base;
+    return layout;
+  endfunction
+
+  function automatic logic [BeatBytes-1:0] keep_of(logic [ByteCountW-1:0] bytes);
+    logic [BeatBytes-1:0] keep;
+    for (int unsigned k = 0; k < BeatBytes; k++) begin
+      keep[k] = ByteCountW'(k) < bytes;
+    end
+    return keep;
+  endfunction
+
+  // Layouts follow the job slots over two stages of short adder chains. They are stable
+  // long before the slot's first RE reaches the formatter.
+  layout_part_t layout_part_q[NUM_SLOTS];
+  layout_t layout_q[NUM_SLOTS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        layout_part_q[s] <= '0;
+        layout_q[s] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        layout_part_q[s] <= layout_part_of(
+            job_i[s].layers, job_i[s].out_symbols, job_i[s].modulation
+        );
+        layout_q[s] <= layout_of(layout_part_q[s]);
+      end
+    end
+  end
+
+  // Join halves
+  logic [NARROW_W-1:0] low_half_q;
+  logic [1:0][NARROW_W-1:0] joined;
+  logic [Units-1:0][UnitW-1:0] pack_unit;
+  logic [Units-1:0] pack_keep;
+  logic [Units-1:0][ShiftW-1:0] pack_shift;
+  logic pack_valid;
+  llr_meta_t pack_meta;
+  layout_t llr_layout;
+
+  always_ff @(posedge clk_i) begin
+    if (llr_valid_i && !llr_last_half_i) begin
+      low_half_q <= llr_data_i;
+    end
+  end
+
+  assign llr_layout = layout_q[llr_slot_i];
+  assign joined = llr_half_i ? {llr_data_i, low_half_q} : {{NARROW_W{1'b0}}, llr_data_i};
+  assign pack_valid = llr_valid_i && llr_last_half_i;
+  assign pack_meta = '{
+          slot: llr_slot_i,
+          tag: job_i[llr_slot_i].tag,
+          symbols: job_i[llr_slot_i].out_symbols,
+          first: llr_first_i,
+          last_symbol: llr_last_symbol_i,
+          last_job: llr_last_job_i,
+          bytes: {llr_layout.total, 1'b0}
+      };
+
+  always_comb begin
+    for (int unsigned p = 0; p < Units; p++) begin
+      pack_unit[p]  = joined[p/(Units/2)][(p%(Units/2))*UnitW+:UnitW];
+      pack_keep[p]  = 3'(p % LayerUnits) < llr_layout.unit_count[p/LayerUnits];
+      pack_shift[p] = llr_layout.gap[p/LayerUnits];
+    end
+  end
+
+  // Pack
+  logic packed_valid;
+  llr_meta_t packed_meta;
+  logic [Units-1:0][UnitW-1:0] packed_unit;
+
+  ldg_formatter_pack #(
+      .UNITS (Units),
+      .UNIT_W(UnitW),
+      .meta_t(llr_meta_t)
+  ) u_pack (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (pack_valid),
+      .in_meta_i  (pack_meta),
+      .in_unit_i  (pack_unit),
+      .in_keep_i  (pack_keep),
+      .in_shift_i (pack_shift),
+      .out_valid_o(packed_valid),
+      .out_meta_o (packed_meta),
+      .out_unit_o (packed_unit)
+  );
+
+  // RE queue
+  llr_entry_t llr_entry;
+  llr_entry_t llr_head;
+  logic llr_head_valid;
+  logic llr_pop;
+
+  assign llr_entry = '{meta: packed_meta, data: packed_unit};
+
+  ldg_formatter_fifo #(
+      .data_t(llr_entry_t),
+      .DEPTH (LLR_DEPTH)
+  ) u_llr_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (packed_valid),
+      .push_data_i (llr_entry),
+      .head_o      (llr_head),
+      .head_valid_o(llr_head_valid),
+      .pop_i       (llr_pop),
+      .credit_o    (llr_credit_o)
+  );
+
+  // Split an RE into beats
+  logic llr_beat_q;
+  logic llr_two_beats;
+  logic llr_re_end;
+  llr_beat_t llr_beat;
+  logic llr_push;
+  logic llr_skid_ready;
+  logic end_busy;
+
+  assign llr_two_beats = llr_head.meta.bytes > ByteCountW'(BeatBytes);
+  assign llr_re_end = !llr_two_beats || llr_beat_q;
+  assign llr_beat = '{
+          tdata: llr_beat_q ? llr_head.data[2*NARROW_W-1:NARROW_W] : llr_head.data[NARROW_W-1:0],
+          tkeep:
+          keep_of
+          (
+              llr_beat_q ? llr_head.meta.bytes - ByteCountW'(BeatBytes) : llr_head.meta.bytes
+          ),
+          tuser: '{
+              symbols: llr_head.meta.symbols,
+              aborted: 1'b0,
+              tag: llr_head.meta.tag,
+              sof: llr_head.meta.first && !llr_beat_q
+          },
+          tlast: llr_re_end && llr_head.meta.last_symbol,
+          re_end: llr_re_end,
+          re_first: llr_head.meta.first,
+          job_end: llr_re_end && llr_head.meta.last_job,
+          slot: llr_head.meta.slot
+      };
+  assign llr_push = llr_head_valid && llr_skid_ready && !(llr_beat.job_end && end_busy);
+  assign llr_pop = llr_push && llr_re_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      llr_beat_q <= 1'b0;
+    end else if (llr_push) begin
+      llr_beat_q <= !llr_re_end;
+    end
+  end
+
+  // Output buffer
+  llr_beat_t llr_out;
+  logic llr_out_valid;
+  logic llr_fire;
+
+  ldg_formatter_skid #(
+      .data_t(llr_beat_t)
+  ) u_llr_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_data_i  (llr_beat),
+      .in_valid_i (llr_push),
+      .in_ready_o (llr_skid_ready),
+      .out_data_o (llr_out),
+      .out_valid_o(llr_out_valid),
+      .out_ready_i(llr_tready_i)
+  );
+
+  assign llr_o = '{
+          tdata: llr_out.tdata,
+          tkeep: llr_out.tkeep,
+          tuser: llr_out.tuser,
+          tlast: llr_out.tlast,
+          tvalid: llr_out_valid
+      };
+  assign llr_fire = llr_out_valid && llr_tready_i;
+  assign llr_re_done_o = llr_fire && llr_out.re_end;
+
+  // ---------------------------------------------------------------------------
+  // Precoded stream
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [TAG_W-1:0] tag;
+    logic half;
+    logic first;
+    logic last_symbol;
+    logic last_job;
+    logic [WIDE_W-1:0] data;
+  } pre_entry_t;
+
+  typedef struct packed {
+    logic [WIDE_W-1:0] tdata;
+    out_user_t tuser;
+    logic tlast;
+    logic re_end;
+    logic re_first;
+    logic job_end;
+    logic [SLOT_W-1:0] slot;
+  } pre_beat_t;
+
+  // Beat queue
+  pre_entry_t pre_entry;
+  pre_entry_t pre_head;
+  logic pre_head_valid;
+  logic pre_pop;
+
+  assign pre_entry = '{
+          slot: pre_slot_i,
+          tag: job_i[pre_slot_i].tag,
+          half: pre_half_i,
+          first: pre_first_i,
+          last_symbol: pre_last_symbol_i,
+          last_job: pre_last_job_i,
+          data: pre_data_i
+      };
+
+  ldg_formatter_fifo #(
+      .data_t(pre_entry_t),
+      .DEPTH (PRE_DEPTH)
+  ) u_pre_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (pre_valid_i),
+      .push_data_i (pre_entry),
+      .head_o      (pre_head),
+      .head_valid_o(pre_head_valid),
+      .pop_i       (pre_pop),
+      .credit_o    (pre_credit_o)
+  );
+
+  // Beats
+  pre_beat_t pre_beat;
+  logic pre_skid_ready;
+
+  assign pre_beat = '{
+          tdata: pre_head.data,
+          tuser: '{
+              symbols: 1'b0,
+              aborted: 1'b0,
+              tag: pre_head.tag,
+              sof: pre_head.first && !pre_head.half
+          },
+          tlast: pre_head.half && pre_head.last_symbol,
+          re_end: pre_head.half,
+          re_first: pre_head.first,
+          job_end: pre_head.half && pre_head.last_job,
+          slot: pre_head.slot
+      };
+  assign pre_pop = pre_head_valid && pre_skid_ready && !(pre_beat.job_end && end_busy);
+
+  // Output buffer
+  pre_beat_t pre_out;
+  logic pre_out_valid;
+  logic pre_fire;
+
+  ldg_formatter_skid #(
+      .data_t(pre_beat_t)
+  ) u_pre_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_data_i  (pre_beat),
+      .in_valid_i (pre_pop),
+      .in_ready_o (pre_skid_ready),
+      .out_data_o (pre_out),
+      .out_valid_o(pre_out_valid),
+      .out_ready_i(pre_tready_i)
+  );
+
+  assign pre_o = '{
+          tdata: pre_out.tdata,
+          tuser: pre_out.tuser,
+          tlast: pre_out.tlast,
+          tvalid: pre_out_valid
+      };
+  assign pre_fire = pre_out_valid && pre_tready_i;
+  assign pre_re_done_o = pre_fire && pre_out.re_end;
+
+  // ---------------------------------------------------------------------------
+  // RE counts and job end
+  // ---------------------------------------------------------------------------
+
+  logic [RE_COUNT_W-1:0] llr_count_q;
+  logic [RE_COUNT_W-1:0] pre_count_q;
+  logic [RE_COUNT_W-1:0] llr_count;
+  logic [RE_COUNT_W-1:0] pre_count;
+  logic llr_end_pending_q;
+  logic pre_end_pending_q;
+  logic llr_job_end;
+  logic pre_job_end;
+
+  assign llr_count = llr_out.re_first ? 1 : llr_count_q + 1'b1;
+  assign pre_count = pre_out.re_first ? 1 : pre_count_q + 1'b1;
+  assign llr_job_end = llr_fire && llr_out.job_end;
+  assign pre_job_end = pre_fire && pre_out.job_end;
+  assign end_busy = done_valid_o || llr_end_pending_q || pre_end_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      llr_count_q <= '0;
+      pre_count_q <= '0;
+      llr_end_pending_q <= 1'b0;
+      pre_end_pending_q <= 1'b0;
+      done_valid_o <= 1'b0;
+      done_o <= '0;
+    end else begin
+      if (llr_fire && llr_out.re_end) begin
+        llr_count_q <= llr_count;
+      end
+      if (pre_fire && pre_out.re_end) begin
+        pre_count_q <= pre_count;
+      end
+      if (llr_push && llr_beat.job_end) begin
+        llr_end_pending_q <= 1'b1;
+      end else if (llr_job_end) begin
+        llr_end_pending_q <= 1'b0;
+      end
+      if (pre_pop && pre_beat.job_end) begin
+        pre_end_pending_q <= 1'b1;
+      end else if (pre_job_end) begin
+        pre_end_pending_q <= 1'b0;
+      end
+      if (llr_job_end) begin
+        done_valid_o <= 1'b1;
+        done_o <= '{slot: llr_out.slot, aborted: 1'b0, re_count: llr_count};
+      end else if (pre_job_end) begin
+        done_valid_o <= 1'b1;
+        done_o <= '{slot: pre_out.slot, aborted: 1'b0, re_count: pre_count};
+      end else if (done_ready_i) begin
+        done_valid_o <= 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge clk_i) !rst_ni |-> !llr_o.tvalid && !pre_o.tvalid && !done_valid_o)
+  else $error("ldg_formatter: output valid in reset");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   llr_o.tvalid && !llr_tready_i |=> llr_o.tvalid && $stable(
+      llr_o
+  ))
+  else $error("ldg_formatter: LLR beat changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pre_o.tvalid && !pre_tready_i |=> pre_o.tvalid && $stable(
+      pre_o
+  ))
+  else $error("ldg_formatter: precoded beat changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_valid_o && !done_ready_i |=> done_valid_o && $stable(
+      done_o
+  ))
+  else $error("ldg_formatter: job_done changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   llr_o.tvalid |-> llr_o.tkeep[0] && ((llr_o.tkeep + 1'b1) & llr_o.tkeep) == '0)
+  else $error("ldg_formatter: TKEEP not contiguous from byte 0");
+
+  for (genvar k = 0; k < BeatBytes; k++) begin : gen_unused_byte_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     llr_o.tvalid && !llr_o.tkeep[k] |-> llr_o.tdata[8*k+:8] == '0)
+    else $error("ldg_formatter: unused byte %0d not zero", k);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   llr_head_valid |-> llr_head.meta.bytes != '0)
+  else $error("ldg_formatter: RE without bytes");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(llr_job_end && pre_job_end))
+  else $error("ldg_formatter: two jobs ended in one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   llr_job_end || pre_job_end |-> !done_valid_o)
+  else $error("ldg_formatter: job end while the previous job_done is pending");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   llr_job_end |-> llr_count == job_i[llr_out.slot].re_count)
+  else $error("ldg_formatter: LLR job ended with a wrong RE count");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pre_job_end |-> pre_count == job_i[pre_out.slot].re_count)
+  else $error("ldg_formatter: precoded job ended with a wrong RE count");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   llr_valid_i && llr_last_half_i |-> layout_q[llr_slot_i].total != '0)
+  else $error("ldg_formatter: RE for a slot without layout");
+`endif
+
+endmodule
