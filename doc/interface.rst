@@ -439,18 +439,25 @@ Errors
      - IRQ_STATUS.ERROR, ERROR_INFO with ``ERR_AXI_WRITE``, the ring halts.
        CPL_PROD still advances past the record
    * - TLAST early or late on an input
-     - counted in framing_errors and flagged. An item cut short by an early
-       TLAST is completed with zeros; beats after a missing TLAST are
-       dropped up to the next TLAST. The job's RE and column counts stay
-       exact, so its output count is exact
+     - counted in framing_errors and flagged, once per item padded or
+       dropped. An item cut short by an early TLAST is completed with zeros
+       and beats after a missing TLAST are dropped up to the next TLAST (two
+       dropped beats count as one item on the wide streams). The job's RE
+       and column counts stay exact, so its output count is exact
    * - missing start-of-job flag or wrong tag
      - the ingress drops beats until the expected job's first beat (sof set
        and the expected tag). A dropped first beat of another job is counted
        in the expected job's tag_errors and flagged, unless its tag is
        cancelled. If the first beat of the job after the expected one
        arrives instead, the ingress holds it, completes the expected job
-       with zero-filled REs (flag bit 1, status 0) and then takes the held
-       beat, so a lost flag never hangs the block
+       with zero-filled REs (flag bit 1, status 0, tag_errors + 1) and then
+       takes the held beat, so a lost flag never hangs the block. A first
+       beat of another job in the middle of a job is handled the same way,
+       and an item it cuts short is completed with zeros and counted once in
+       framing_errors. Beats without a start-of-job flag that are dropped
+       while waiting are not counted. The rule needs the next job to use the
+       same input stream and its descriptor to be accepted before its first
+       beat arrives. Otherwise that beat is dropped as a wrong tag
    * - abort (CTRL.ABORT)
      - fetching stops, open AXI4 bursts complete, the dispatcher stops
        admitting and flushes its queues, every context retires without a

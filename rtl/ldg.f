@@ -4,6 +4,11 @@ rtl/ldg_ram_1p.sv
 rtl/ldg_ram_1r1w.sv
 rtl/ldg_reset_sync.sv
 rtl/ldg_recip.sv
+rtl/ldg_ingress_align.sv
+rtl/ldg_ingress_framer.sv
+rtl/ldg_ingress.sv
+rtl/ldg_chan_state.sv
+rtl/ldg_chan_buf.sv
 rtl/ldg_formatter_skid.sv
 rtl/ldg_formatter_fifo.sv
 rtl/ldg_formatter_pack.sv

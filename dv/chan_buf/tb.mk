@@ -1,0 +1,8 @@
+# Channel-buffer testbench, at the full size and at the size of the formal proofs
+TESTS += test-chan-buf
+LINT_BUILDS += dv/chan_buf/tb.f
+
+.PHONY: test-chan-buf
+test-chan-buf:
+	$(call run_tb,chan_buf,dv/chan_buf/tb.f)
+	$(call run_tb,chan_buf_small,dv/chan_buf/tb_small.f)

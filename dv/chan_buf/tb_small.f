@@ -1,0 +1,2 @@
++define+TB_SMALL
+-f dv/chan_buf/tb.f

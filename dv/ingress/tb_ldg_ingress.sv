@@ -1,0 +1,841 @@
+// Testbench of ldg_ingress: alignment, RE and column assembly, framing, tags and statistics
+
+module tb_ldg_ingress;
+  import ldg_pkg::*;
+
+  localparam logic [31:0] Seed = 32'h696e_6772;
+  localparam int unsigned WatchdogCycles = 100000;
+  localparam int unsigned HalfAnt = WIDE_W / 32;
+
+  logic clk;
+  logic rst_n;
+  job_slots_t job_slots;
+  wide_in_t rx;
+  logic rx_tready;
+  wide_in_t chan;
+  logic chan_tready;
+  narrow_in_t sym;
+  logic sym_tready;
+  re_t re;
+  logic re_valid;
+  logic re_ready;
+  column_write_t col;
+  logic col_valid;
+  logic col_ready;
+  logic cancel_valid;
+  logic [TAG_W-1:0] cancel_tag;
+  logic uncancel_valid;
+  logic [TAG_W-1:0] uncancel_tag;
+  ingress_stats_t [NUM_SLOTS-1:0] stats;
+
+  ldg_ingress dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .job_i           (job_slots),
+      .rx_i            (rx),
+      .rx_tready_o     (rx_tready),
+      .chan_i          (chan),
+      .chan_tready_o   (chan_tready),
+      .sym_i           (sym),
+      .sym_tready_o    (sym_tready),
+      .re_o            (re),
+      .re_valid_o      (re_valid),
+      .re_ready_i      (re_ready),
+      .col_o           (col),
+      .col_valid_o     (col_valid),
+      .col_ready_i     (col_ready),
+      .cancel_valid_i  (cancel_valid),
+      .cancel_tag_i    (cancel_tag),
+      .uncancel_valid_i(uncancel_valid),
+      .uncancel_tag_i  (uncancel_tag),
+      .stats_o         (stats)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Reference model and stimulus, in a class so that the simulator compiles each
+  // function once rather than at every call
+  // ---------------------------------------------------------------------------
+
+  // The class belongs to this testbench alone, and its helpers take whole job records and
+  // plain integers of which they read a part.
+  /* verilator lint_off DECLFILENAME */
+  /* verilator lint_off UNUSEDSIGNAL */
+  class stimulus;
+    logic [31:0] rng;
+    wide_in_t rx_beats[$];
+    wide_in_t chan_beats[$];
+    narrow_in_t sym_beats[$];
+    re_t expected_res[$];
+    column_write_t expected_cols[$];
+    int res_left[NUM_SLOTS];
+    int cols_left[NUM_SLOTS];
+
+    function new(logic [31:0] seed);
+      rng = seed;
+      res_left = '{default: 0};
+      cols_left = '{default: 0};
+    endfunction
+
+    function logic [31:0] next_random();
+      rng = rng ^ (rng << 13);
+      rng = rng ^ (rng >> 17);
+      rng = rng ^ (rng << 5);
+      return rng;
+    endfunction
+
+    // Mostly random samples, with full-scale values and small ones mixed in
+    function sample_t random_sample();
+      logic [31:0] pick;
+      pick = next_random();
+      case (pick[2:0])
+        3'd0: return sample_t'(32767);
+        3'd1: return sample_t'(-32768);
+        3'd2: return sample_t'(int'(pick[31:29]) - 4);
+        default: return sample_t'(pick[31:16]);
+      endcase
+    endfunction
+
+    function column_t random_vector();
+      column_t vector;
+      for (int a = 0; a < MAX_ANT; a++) begin
+        vector[a].i = random_sample();
+        vector[a].q = random_sample();
+      end
+      return vector;
+    endfunction
+
+    function exp_t random_exponent(exp_t center);
+      int value;
+      value = int'(center) + int'(next_random() % 41) - 20;
+      if (value > 127) value = 127;
+      if (value < -128) value = -128;
+      return exp_t'(value);
+    endfunction
+
+    // round_shift(Y, -k), then saturation to 16 bits
+    static function void align(input sample_t value, input int shift, output sample_t result,
+                               output bit saturated);
+      longint wide;
+      if (shift > 40) begin
+        wide = value == 0 ? 0 : (value > 0 ? 64'sd1 <<< 40 : -(64'sd1 <<< 40));
+      end else if (shift >= 0) begin
+        wide = longint'(value) * (64'sd1 <<< shift);
+      end else if (shift >= -40) begin
+        wide = (longint'(value) + (64'sd1 <<< (-shift - 1))) >>> -shift;
+      end else begin
+        wide = 0;
+      end
+      saturated = wide > 32767 || wide < -32768;
+      if (wide > 32767) result = sample_t'(32767);
+      else if (wide < -32768) result = sample_t'(-32768);
+      else result = sample_t'(wide);
+    endfunction
+
+    // Expected items
+    function int expect_rx(job_t job, int slot, int symbol, int subcarrier, column_t raw,
+                           exp_t exponent);
+      re_t item;
+      int  saturations;
+      saturations = 0;
+      item.slot = SLOT_W'(slot);
+      item.symbol = SYM_W'(symbol);
+      item.subcarrier = SUBC_W'(subcarrier);
+      item.first_of_job = symbol == 0 && subcarrier == 0;
+      item.last_of_symbol = subcarrier == int'(job.subcarriers) - 1;
+      item.last_of_job = item.last_of_symbol && symbol == int'(job.symbols) - 1;
+      for (int a = 0; a < MAX_ANT; a++) begin
+        if (a < antennas_of(job.antennas)) begin
+          bit sat_i;
+          bit sat_q;
+          align(raw[a].i, int'(exponent) - int'(job.e_ref), item.data[a].i, sat_i);
+          align(raw[a].q, int'(exponent) - int'(job.e_ref), item.data[a].q, sat_q);
+          saturations += int'(sat_i) + int'(sat_q);
+        end else begin
+          item.data[a] = '0;
+        end
+      end
+      expected_res.push_back(item);
+      res_left[slot]++;
+      return saturations;
+    endfunction
+
+    function void expect_zero_re(job_t job, int slot, int symbol, int subcarrier);
+      void'(expect_rx(job, slot, symbol, subcarrier, '0, '0));
+    endfunction
+
+    function void expect_sym(job_t job, int slot, int symbol, int subcarrier, layer_vec_t raw);
+      re_t item;
+      item.slot = SLOT_W'(slot);
+      item.symbol = SYM_W'(symbol);
+      item.subcarrier = SUBC_W'(subcarrier);
+      item.first_of_job = symbol == 0 && subcarrier == 0;
+      item.last_of_symbol = subcarrier == int'(job.subcarriers) - 1;
+      item.last_of_job = item.last_of_symbol && symbol == int'(job.symbols) - 1;
+      item.data = '0;
+      for (int u = 0; u < int'(job.layers); u++) item.data[u] = raw[u];
+      expected_res.push_back(item);
+      res_left[slot]++;
+    endfunction
+
+    function void expect_col(job_t job, int slot, int bundle, int column, column_t raw,
+                             exp_t exponent);
+      column_write_t item;
+      item.slot = SLOT_W'(slot);
+      item.bundle = BUNDLE_W'(int'(job.first_bundle) + bundle);
+      item.column = LAYER_W'(column);
+      item.last_of_bundle = column == int'(job.layers) - 1;
+      item.bundle_exp = exponent;
+      item.data = '0;
+      for (int a = 0; a < antennas_of(job.antennas); a++) item.data[a] = raw[a];
+      expected_cols.push_back(item);
+      cols_left[slot]++;
+    endfunction
+
+    // Stream beats
+    function void push_rx(logic [WIDE_W-1:0] data, bit sof, int tag, exp_t exponent, bit last);
+      wide_in_t beat;
+      beat.tdata = data;
+      beat.tuser.sof = sof;
+      beat.tuser.tag = TAG_W'(tag);
+      beat.tuser.exponent = exponent;
+      beat.tlast = last;
+      beat.tvalid = 1'b1;
+      rx_beats.push_back(beat);
+    endfunction
+
+    function void push_chan(logic [WIDE_W-1:0] data, bit sof, int tag, exp_t exponent, bit last);
+      wide_in_t beat;
+      beat.tdata = data;
+      beat.tuser.sof = sof;
+      beat.tuser.tag = TAG_W'(tag);
+      beat.tuser.exponent = exponent;
+      beat.tlast = last;
+      beat.tvalid = 1'b1;
+      chan_beats.push_back(beat);
+    endfunction
+
+    function void push_sym(logic [NARROW_W-1:0] data, bit sof, int tag, bit last);
+      narrow_in_t beat;
+      beat.tdata = data;
+      beat.tuser.sof = sof;
+      beat.tuser.tag = TAG_W'(tag);
+      beat.tuser.exponent = exp_t'(next_random());
+      beat.tlast = last;
+      beat.tvalid = 1'b1;
+      sym_beats.push_back(beat);
+    endfunction
+
+    // One received vector as two beats, with its expected RE; returns the saturations
+    function int rx_vector(job_t job, int slot, int symbol, int subcarrier, bit sof, bit last);
+      column_t raw;
+      exp_t exponent;
+      raw = random_vector();
+      exponent = random_exponent(job.e_ref);
+      push_rx(raw[HalfAnt-1:0], sof, int'(job.tag), exponent, 1'b0);
+      push_rx(raw[MAX_ANT-1:HalfAnt], 1'b0, int'(job.tag), exp_t'(next_random()), last);
+      return expect_rx(job, slot, symbol, subcarrier, raw, exponent);
+    endfunction
+
+    // Whole jobs without errors
+    function int clean_uplink(job_t job, int slot);
+      int saturations;
+      saturations = 0;
+      for (int s = 0; s < int'(job.symbols); s++) begin
+        for (int c = 0; c < int'(job.subcarriers); c++) begin
+          saturations +=
+              rx_vector(job, slot, s, c, s == 0 && c == 0, c == int'(job.subcarriers) - 1);
+        end
+      end
+      return saturations;
+    endfunction
+
+    function void clean_downlink(job_t job, int slot);
+      for (int s = 0; s < int'(job.symbols); s++) begin
+        for (int c = 0; c < int'(job.subcarriers); c++) begin
+          layer_vec_t raw;
+          raw = layer_vec_t'(random_vector());
+          push_sym(raw, s == 0 && c == 0, int'(job.tag), c == int'(job.subcarriers) - 1);
+          expect_sym(job, slot, s, c, raw);
+        end
+      end
+    endfunction
+
+    function void channel_column(job_t job, int slot, int bundle, int column, exp_t bundle_exp,
+                                 bit sof, bit last);
+      column_t raw;
+      raw = random_vector();
+      push_chan(raw[HalfAnt-1:0], sof, int'(job.tag),
+                column == 0 ? bundle_exp : exp_t'(next_random()), 1'b0);
+      push_chan(raw[MAX_ANT-1:HalfAnt], 1'b0, int'(job.tag), exp_t'(next_random()), last);
+      expect_col(job, slot, bundle, column, raw, bundle_exp);
+    endfunction
+
+    function void clean_channel(job_t job, int slot);
+      for (int j = 0; j < int'(job.bundle_count); j++) begin
+        exp_t bundle_exp;
+        bundle_exp = exp_t'(next_random());
+        for (int u = 0; u < int'(job.layers); u++) begin
+          channel_column(job, slot, j, u, bundle_exp, j == 0 && u == 0, u == int'(job.layers) - 1);
+        end
+      end
+    endfunction
+
+    static function job_t make_job(int tag, mode_e mode, int layers, ant_e antennas,
+                                   int bundle_size, int bundle_count, int symbols, int first_bundle,
+                                   int e_ref);
+      job_t value;
+      value = '0;
+      value.valid = 1'b1;
+      value.tag = TAG_W'(tag);
+      value.index = 16'(tag);
+      value.mode = mode;
+      value.layers = LAYER_CNT_W'(layers);
+      value.iterations = ITER_CNT_W'(1);
+      value.antennas = antennas;
+      value.bundle_size = 4'(bundle_size);
+      value.symbols = 5'(symbols);
+      value.first_bundle = BUNDLE_W'(first_bundle);
+      value.bundle_count = BUNDLE_CNT_W'(bundle_count);
+      value.subcarriers = SUBC_W'(bundle_size * bundle_count);
+      value.re_count = symbols * bundle_size * bundle_count;
+      value.e_ref = exp_t'(e_ref);
+      return value;
+    endfunction
+
+    // Stream and checker side
+    function wide_in_t pop_rx();
+      return rx_beats.pop_front();
+    endfunction
+
+    function wide_in_t pop_chan();
+      return chan_beats.pop_front();
+    endfunction
+
+    function narrow_in_t pop_sym();
+      return sym_beats.pop_front();
+    endfunction
+
+    function bit take_re(output re_t item);
+      if (expected_res.size() == 0) return 1'b0;
+      item = expected_res.pop_front();
+      res_left[item.slot]--;
+      return 1'b1;
+    endfunction
+
+    function bit take_col(output column_write_t item);
+      if (expected_cols.size() == 0) return 1'b0;
+      item = expected_cols.pop_front();
+      cols_left[item.slot]--;
+      return 1'b1;
+    endfunction
+
+    function void flush();
+      rx_beats.delete();
+      chan_beats.delete();
+      sym_beats.delete();
+      expected_res.delete();
+      expected_cols.delete();
+      res_left  = '{default: 0};
+      cols_left = '{default: 0};
+    endfunction
+
+    // Beats of a job that is not expected: a start beat and a few more
+    function void stray_rx(int tag, int count);
+      for (int b = 0; b < count; b++) begin
+        push_rx({32{next_random()}}, b == 0, tag, '0, b == count - 1);
+      end
+    endfunction
+
+    function void stray_chan(int tag, int count);
+      for (int b = 0; b < count; b++) begin
+        push_chan({32{next_random()}}, b == 0, tag, '0, b == count - 1);
+      end
+    endfunction
+  endclass
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on DECLFILENAME */
+
+  stimulus stim = new(Seed);
+
+
+  // ---------------------------------------------------------------------------
+  // Sources, sinks and checks
+  // ---------------------------------------------------------------------------
+
+  longint unsigned cycle;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned ready_percent = 70;
+  int unsigned gap_percent = 25;
+  int full_rate_slot = -1;
+  int full_rate_beats;
+  int full_rate_first;
+  int full_rate_last;
+
+  task automatic fail(input string message);
+    failed++;
+    if (failed <= 30) $display("ingress: cycle %0d: %s", cycle, message);
+  endtask
+
+  task automatic check(input bit condition, input string message);
+    if (condition) passed++;
+    else fail(message);
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Sources hold a beat until it is taken, with random gaps
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx.tvalid <= 1'b0;
+    end else if (!rx.tvalid || rx_tready) begin
+      if (stim.rx_beats.size() != 0 && stim.next_random() % 100 >= gap_percent) begin
+        rx <= stim.pop_rx();
+      end else begin
+        rx.tvalid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan.tvalid <= 1'b0;
+    end else if (!chan.tvalid || chan_tready) begin
+      if (stim.chan_beats.size() != 0 && stim.next_random() % 100 >= gap_percent) begin
+        chan <= stim.pop_chan();
+      end else begin
+        chan.tvalid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym.tvalid <= 1'b0;
+    end else if (!sym.tvalid || sym_tready) begin
+      if (stim.sym_beats.size() != 0 && stim.next_random() % 100 >= gap_percent) begin
+        sym <= stim.pop_sym();
+      end else begin
+        sym.tvalid <= 1'b0;
+      end
+    end
+  end
+
+  // Sinks with random backpressure
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      re_ready  <= 1'b0;
+      col_ready <= 1'b0;
+    end else begin
+      re_ready  <= stim.next_random() % 100 < ready_percent;
+      col_ready <= stim.next_random() % 100 < ready_percent;
+    end
+  end
+
+  task automatic check_re();
+    re_t want;
+    if (!stim.take_re(want)) begin
+      fail($sformatf("RE symbol %0d subcarrier %0d with none expected", re.symbol, re.subcarrier));
+    end else if (re !== want) begin
+      fail($sformatf(
+           "RE slot %0d/%0d symbol %0d/%0d subcarrier %0d/%0d flags %b/%b data %0s",
+           re.slot,
+           want.slot,
+           re.symbol,
+           want.symbol,
+           re.subcarrier,
+           want.subcarrier,
+           {
+             re.first_of_job, re.last_of_symbol, re.last_of_job
+           },
+           {
+             want.first_of_job, want.last_of_symbol, want.last_of_job
+           },
+           re.data === want.data ? "same" : "differs"
+           ));
+    end else begin
+      passed++;
+    end
+  endtask
+
+  task automatic check_col();
+    column_write_t want;
+    if (!stim.take_col(want)) begin
+      fail($sformatf("column of bundle %0d with none expected", col.bundle));
+    end else if (col !== want) begin
+      fail($sformatf(
+           "column slot %0d/%0d bundle %0d/%0d column %0d/%0d last %0d/%0d exp %0d/%0d data %0s",
+           col.slot,
+           want.slot,
+           col.bundle,
+           want.bundle,
+           col.column,
+           want.column,
+           col.last_of_bundle,
+           want.last_of_bundle,
+           col.bundle_exp,
+           want.bundle_exp,
+           col.data === want.data ? "same" : "differs"
+           ));
+    end else begin
+      passed++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n && (rx_tready || chan_tready || sym_tready)) fail("stream ready in reset");
+    if (rst_n && re_valid && re_ready) check_re();
+    if (rst_n && col_valid && col_ready) check_col();
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job slots, as the job engine drives them
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Jobs take the slots in turn, as the job engine loads them
+  int next_slot = 0;
+
+  task automatic load(input job_t value, output int slot);
+    slot = next_slot;
+    next_slot = 1 - next_slot;
+    while (job_slots[slot].valid) @(posedge clk);
+    @(negedge clk);
+    job_slots[slot] = value;
+  endtask
+
+  // Wait for every item of the slot's job, compare its statistics, free the slot
+  task automatic finish(input int slot, input int saturations, input int framing, input int tags);
+    int waited;
+    waited = 0;
+    while ((stim.res_left[slot] != 0 || stim.cols_left[slot] != 0) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(stim.res_left[slot] == 0 && stim.cols_left[slot] == 0, $sformatf(
+          "job of tag %0d: %0d REs and %0d columns missing",
+          job_slots[slot].tag,
+          stim.res_left[slot],
+          stim.cols_left[slot]
+          ));
+    wait_cycles(4);
+    check(stats[slot].started, $sformatf("job of tag %0d not started", job_slots[slot].tag));
+    check(int'(stats[slot].input_saturations) == saturations, $sformatf(
+          "job of tag %0d: %0d input saturations, expected %0d",
+          job_slots[slot].tag,
+          stats[slot].input_saturations,
+          saturations
+          ));
+    check(int'(stats[slot].framing_errors) == framing, $sformatf(
+          "job of tag %0d: %0d framing errors, expected %0d",
+          job_slots[slot].tag,
+          stats[slot].framing_errors,
+          framing
+          ));
+    check(int'(stats[slot].tag_errors) == tags, $sformatf(
+          "job of tag %0d: %0d tag errors, expected %0d",
+          job_slots[slot].tag,
+          stats[slot].tag_errors,
+          tags
+          ));
+    @(negedge clk);
+    job_slots[slot].valid = 1'b0;
+    @(negedge clk);
+    check(stats[slot] == '0, "statistics of a free slot not cleared");
+  endtask
+
+  task automatic cancel(input logic [TAG_W-1:0] tag);
+    @(negedge clk);
+    cancel_valid = 1'b1;
+    cancel_tag   = tag;
+    @(negedge clk);
+    cancel_valid = 1'b0;
+  endtask
+
+  task automatic uncancel(input logic [TAG_W-1:0] tag);
+    @(negedge clk);
+    uncancel_valid = 1'b1;
+    uncancel_tag   = tag;
+    @(negedge clk);
+    uncancel_valid = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    job_t first;
+    job_t second;
+    int slot_a;
+    int slot_b;
+    int saturations;
+    int saturations_second;
+    column_t raw;
+    exp_t exponent;
+
+    rst_n = 1'b0;
+    cycle = 0;
+    full_rate_beats = 0;
+    full_rate_first = 0;
+    full_rate_last = 0;
+    job_slots = '0;
+    cancel_valid = 1'b0;
+    cancel_tag = '0;
+    uncancel_valid = 1'b0;
+    uncancel_tag = '0;
+    wait_cycles(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // A half-sent vector after reset is dropped
+    stim.push_rx({32{32'h1234_5678}}, 1'b0, 10, '0, 1'b1);
+    stim.push_chan({32{32'h1234_5678}}, 1'b0, 10, '0, 1'b0);
+
+    // Uplink and downlink jobs in both slots, streams interleaved
+    first  = stimulus::make_job(10, MODE_MMSE, 3, ANT_64, 2, 3, 2, 5, 2);
+    second = stimulus::make_job(11, MODE_DOWNLINK, 5, ANT_32, 1, 2, 3, 200, 0);
+    load(first, slot_a);
+    load(second, slot_b);
+    saturations = stim.clean_uplink(first, slot_a);
+    stim.clean_channel(first, slot_a);
+    stim.clean_downlink(second, slot_b);
+    stim.clean_channel(second, slot_b);
+    finish(slot_a, saturations, 0, 0);
+    first = stimulus::make_job(12, MODE_BOX, 16, ANT_16, 3, 1, 2, 0, -100);
+    load(first, slot_a);
+    saturations = stim.clean_uplink(first, slot_a);
+    stim.clean_channel(first, slot_a);
+    finish(slot_b, 0, 0, 0);
+    finish(slot_a, saturations, 0, 0);
+
+    // Alignment corners: k = 255, 17, 16, 1 from e_ref = -128 and the negatives from 127
+    for (int corner = 0; corner < 2; corner++) begin
+      first = stimulus::make_job(13 + corner, MODE_MMSE, 1, ANT_64, 1, 1, 4, 0,
+                                 corner == 0 ? -128 : 127);
+      load(first, slot_a);
+      stim.clean_channel(first, slot_a);
+      saturations = 0;
+      for (int s = 0; s < 4; s++) begin
+        int shift;
+        shift = s == 0 ? 255 : s == 1 ? 17 : s == 2 ? 16 : 1;
+        if (corner == 1) shift = -shift;
+        exponent = exp_t'(int'(first.e_ref) + shift);
+        raw = stim.random_vector();
+        stim.push_rx(raw[HalfAnt-1:0], s == 0, 13 + corner, exponent, 1'b0);
+        stim.push_rx(raw[MAX_ANT-1:HalfAnt], 1'b0, 13 + corner, '0, 1'b1);
+        saturations += stim.expect_rx(first, slot_a, s, 0, raw, exponent);
+      end
+      finish(slot_a, saturations, 0, 0);
+      if (corner == 0) begin
+        check(saturations > 300, $sformatf("left shifts saturate only %0d components", saturations
+              ));
+      end else begin
+        check(saturations == 0, "right shifts saturate");
+      end
+    end
+
+    // Early and late TLAST on the received vectors and the channel
+    first  = stimulus::make_job(20, MODE_MMSE, 2, ANT_32, 1, 4, 4, 10, 0);
+    second = stimulus::make_job(21, MODE_MMSE, 2, ANT_64, 2, 1, 1, 20, 0);
+    load(first, slot_a);
+    load(second, slot_b);
+    saturations = 0;
+    // Symbol 0 ends after RE 1
+    saturations += stim.rx_vector(first, slot_a, 0, 0, 1'b1, 1'b0);
+    saturations += stim.rx_vector(first, slot_a, 0, 1, 1'b0, 1'b1);
+    stim.expect_zero_re(first, slot_a, 0, 2);
+    stim.expect_zero_re(first, slot_a, 0, 3);
+    // Symbol 1 ends on the first beat of RE 2
+    saturations += stim.rx_vector(first, slot_a, 1, 0, 1'b0, 1'b0);
+    saturations += stim.rx_vector(first, slot_a, 1, 1, 1'b0, 1'b0);
+    raw = stim.random_vector();
+    exponent = stim.random_exponent('0);
+    stim.push_rx(raw[HalfAnt-1:0], 1'b0, 20, exponent, 1'b1);
+    raw[MAX_ANT-1:HalfAnt] = '0;
+    saturations += stim.expect_rx(first, slot_a, 1, 2, raw, exponent);
+    stim.expect_zero_re(first, slot_a, 1, 3);
+    // Symbol 2 has three beats too many
+    for (int c = 0; c < 4; c++) saturations += stim.rx_vector(first, slot_a, 2, c, 1'b0, 1'b0);
+    stim.push_rx('1, 1'b0, 20, '0, 1'b0);
+    stim.push_rx('1, 1'b0, 20, '0, 1'b0);
+    stim.push_rx('1, 1'b0, 20, '0, 1'b1);
+    // Symbol 3 misses the job's last TLAST, and two stray beats follow
+    for (int c = 0; c < 4; c++) saturations += stim.rx_vector(first, slot_a, 3, c, 1'b0, 1'b0);
+    stim.push_rx('1, 1'b0, 20, '0, 1'b0);
+    stim.push_rx('1, 1'b0, 20, '0, 1'b1);
+    // Channel: bundle 0 ends after column 0, bundle 1 has a column too many, then two clean
+    stim.channel_column(first, slot_a, 0, 0, 8'sd3, 1'b1, 1'b1);
+    stim.expect_col(first, slot_a, 0, 1, '0, 8'sd3);
+    stim.channel_column(first, slot_a, 1, 0, -8'sd7, 1'b0, 1'b0);
+    stim.channel_column(first, slot_a, 1, 1, -8'sd7, 1'b0, 1'b0);
+    stim.push_chan('1, 1'b0, 20, '0, 1'b0);
+    stim.push_chan('1, 1'b0, 20, '0, 1'b1);
+    stim.channel_column(first, slot_a, 2, 0, 8'sd9, 1'b0, 1'b0);
+    stim.channel_column(first, slot_a, 2, 1, 8'sd9, 1'b0, 1'b1);
+    stim.channel_column(first, slot_a, 3, 0, 8'sd0, 1'b0, 1'b0);
+    stim.channel_column(first, slot_a, 3, 1, 8'sd0, 1'b0, 1'b1);
+    // The next job is taken cleanly
+    saturations_second = stim.clean_uplink(second, slot_b);
+    stim.clean_channel(second, slot_b);
+    finish(slot_a, saturations, 2 + 2 + 2 + 1 + 2, 0);
+    finish(slot_b, saturations_second, 0, 0);
+
+    // Wrong and cancelled tags ahead of the job; the channel's stray start waits for the job
+    cancel(8'd50);
+    stim.stray_chan(98, 3);
+    wait_cycles(30);
+    check(stats[0] == '0 && stats[1] == '0, "statistics counted without a job");
+    check(stim.chan_beats.size() == 1 && chan.tvalid, "stray beats taken without a job");
+    first = stimulus::make_job(22, MODE_MMSE, 4, ANT_64, 1, 2, 2, 30, 5);
+    load(first, slot_a);
+    stim.stray_rx(50, 4);
+    stim.stray_rx(99, 3);
+    stim.stray_chan(50, 2);
+    saturations = stim.clean_uplink(first, slot_a);
+    stim.clean_channel(first, slot_a);
+    finish(slot_a, saturations, 0, 2);
+    uncancel(8'd50);
+    first = stimulus::make_job(50, MODE_MMSE, 2, ANT_32, 2, 1, 1, 40, 1);
+    load(first, slot_a);
+    saturations = stim.clean_uplink(first, slot_a);
+    stim.clean_channel(first, slot_a);
+    finish(slot_a, saturations, 0, 0);
+
+    // Missing start flag: the next job's first beat completes the job with zeros
+    first  = stimulus::make_job(30, MODE_MMSE, 2, ANT_64, 3, 1, 2, 50, 0);
+    second = stimulus::make_job(31, MODE_MMSE, 2, ANT_64, 2, 1, 1, 60, 0);
+    load(first, slot_a);
+    load(second, slot_b);
+    for (int s = 0; s < 2; s++) begin
+      for (int c = 0; c < 3; c++) begin
+        raw = stim.random_vector();
+        stim.push_rx(raw[HalfAnt-1:0], 1'b0, 30, '0, 1'b0);
+        stim.push_rx(raw[MAX_ANT-1:HalfAnt], 1'b0, 30, '0, c == 2);
+        stim.expect_zero_re(first, slot_a, s, c);
+      end
+    end
+    stim.clean_channel(first, slot_a);
+    saturations = stim.clean_uplink(second, slot_b);
+    stim.clean_channel(second, slot_b);
+    finish(slot_a, 0, 0, 1);
+    finish(slot_b, saturations, 0, 0);
+
+    // The next job starts in the middle of an RE: the RE is cut, the job padded
+    first  = stimulus::make_job(32, MODE_BOX, 3, ANT_64, 3, 1, 2, 70, 0);
+    second = stimulus::make_job(33, MODE_MMSE, 3, ANT_32, 1, 2, 1, 80, 0);
+    load(first, slot_a);
+    load(second, slot_b);
+    saturations = 0;
+    for (int c = 0; c < 3; c++) begin
+      saturations += stim.rx_vector(first, slot_a, 0, c, c == 0, c == 2);
+    end
+    raw = stim.random_vector();
+    exponent = stim.random_exponent('0);
+    stim.push_rx(raw[HalfAnt-1:0], 1'b0, 32, exponent, 1'b0);
+    raw[MAX_ANT-1:HalfAnt] = '0;
+    saturations += stim.expect_rx(first, slot_a, 1, 0, raw, exponent);
+    stim.expect_zero_re(first, slot_a, 1, 1);
+    stim.expect_zero_re(first, slot_a, 1, 2);
+    stim.clean_channel(first, slot_a);
+    saturations_second = stim.clean_uplink(second, slot_b);
+    stim.clean_channel(second, slot_b);
+    finish(slot_a, saturations, 1, 1);
+    finish(slot_b, saturations_second, 0, 0);
+
+    // Layer symbols: early TLAST, then the job's last TLAST missing
+    first = stimulus::make_job(34, MODE_DOWNLINK, 7, ANT_64, 3, 1, 2, 90, 0);
+    load(first, slot_a);
+    stim.clean_channel(first, slot_a);
+    for (int c = 0; c < 2; c++) begin
+      layer_vec_t symbols;
+      symbols = layer_vec_t'(stim.random_vector());
+      stim.push_sym(symbols, c == 0, 34, c == 1);
+      stim.expect_sym(first, slot_a, 0, c, symbols);
+    end
+    stim.expect_sym(first, slot_a, 0, 2, '0);
+    for (int c = 0; c < 3; c++) begin
+      layer_vec_t symbols;
+      symbols = layer_vec_t'(stim.random_vector());
+      stim.push_sym(symbols, 1'b0, 34, 1'b0);
+      stim.expect_sym(first, slot_a, 1, c, symbols);
+    end
+    finish(slot_a, 0, 2, 0);
+
+    // Full rate: no gaps at the source and the sink always ready
+    ready_percent = 100;
+    gap_percent = 0;
+    first = stimulus::make_job(35, MODE_MMSE, 1, ANT_64, 12, 2, 2, 0, 0);
+    load(first, slot_a);
+    full_rate_slot = slot_a;
+    stim.clean_channel(first, slot_a);
+    saturations = stim.clean_uplink(first, slot_a);
+    finish(slot_a, saturations, 0, 0);
+    check(full_rate_beats == 96 && full_rate_last - full_rate_first <= 97, $sformatf(
+          "full-rate job took %0d beats in %0d cycles",
+          full_rate_beats,
+          full_rate_last - full_rate_first + 1
+          ));
+    ready_percent = 70;
+    gap_percent = 25;
+
+    // Reset in mid-traffic, with the stream peers reset too
+    first = stimulus::make_job(40, MODE_MMSE, 2, ANT_64, 4, 2, 2, 100, 0);
+    load(first, slot_a);
+    void'(stim.clean_uplink(first, slot_a));
+    stim.clean_channel(first, slot_a);
+    wait_cycles(9);
+    @(negedge clk);
+    rst_n = 1'b0;
+    job_slots = '0;
+    next_slot = 0;
+    stim.flush();
+    wait_cycles(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    stim.push_rx({32{32'h0bad_0bad}}, 1'b0, 41, '0, 1'b0);
+    first = stimulus::make_job(41, MODE_MMSE, 2, ANT_64, 2, 2, 2, 110, 0);
+    load(first, slot_a);
+    saturations = stim.clean_uplink(first, slot_a);
+    stim.clean_channel(first, slot_a);
+    finish(slot_a, saturations, 0, 0);
+
+    wait_cycles(10);
+    check(stim.expected_res.size() == 0 && stim.expected_cols.size() == 0, "items left over");
+    check(stim.rx_beats.size() == 0 && stim.chan_beats.size() == 0 && stim.sym_beats.size() == 0,
+          "beats never taken");
+    $display("ingress: %0d passed, %0d failed", passed, failed);
+    if (failed == 0 && passed > 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL");
+      $fatal(1, "ingress: test failed");
+    end
+  end
+
+  // Received-stream beats of the full-rate job, and the cycles of its first and last
+  always @(posedge clk) begin
+    if (rst_n && full_rate_slot >= 0 && job_slots[full_rate_slot].valid &&
+        job_slots[full_rate_slot].tag == 8'd35 && rx.tvalid && rx_tready) begin
+      if (full_rate_beats == 0) full_rate_first <= int'(cycle);
+      full_rate_last  <= int'(cycle);
+      full_rate_beats <= full_rate_beats + 1;
+    end
+  end
+
+  // Watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("ingress: watchdog expired after %0d cycles", WatchdogCycles);
+    $display("FAIL");
+    $fatal(1, "ingress: watchdog");
+  end
+
+endmodule

@@ -1,0 +1,633 @@
+// Channel buffer: bundles of up to 16 columns and one layer-table row in one-port SRAM.
+// The writer takes columns from the ingress into bundles that are FREE and derives the
+// normalization shift from the bundle's largest magnitude. Fills read one row per cycle in
+// request order and normalize the columns on the way out. Lanes write the layer table back,
+// which makes the bundle READY, and a closed bundle is released once its fills have been
+// sent. Fills have the port first, then layer-table writes, then column writes.
+module ldg_chan_buf
+  import ldg_pkg::*;
+#(
+    parameter ldg_cfg_t CFG = LDG_CFG_DEFAULT
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input job_slots_t job_i,
+
+    input  column_write_t col_i,
+    input  logic          col_valid_i,
+    output logic          col_ready_o,
+
+    input  fill_req_t fill_req_i,
+    input  logic      fill_req_valid_i,
+    output logic      fill_req_ready_o,
+    output fill_t     fill_o,
+
+    input  table_write_t table_wr_i      [CFG.num_lanes],
+    input  logic         table_wr_valid_i[CFG.num_lanes],
+    output logic         table_wr_ready_o[CFG.num_lanes],
+
+    output bundle_event_t written_o,
+    output logic          written_valid_o,
+    input  logic          written_ready_i,
+
+    output bundle_event_t ready_o,
+    output logic          ready_valid_o,
+
+    input bundle_event_t close_i,
+    input logic          close_valid_i,
+
+    output logic [15:0] zero_columns_o[NUM_SLOTS]
+);
+
+  localparam int unsigned NB = CFG.num_bundles;
+  localparam int unsigned NL = CFG.num_lanes;
+  localparam int unsigned Rows = CFG.bundle_rows;
+  localparam int unsigned Depth = NB * Rows;
+  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned IdxW = (NB > 1) ? $clog2(NB) : 1;
+  localparam int unsigned LaneIdxW = (NL > 1) ? $clog2(NL) : 1;
+  localparam int unsigned WrittenDepth = 4;
+  localparam int unsigned WrittenPtrW = $clog2(WrittenDepth);
+  localparam int unsigned MagW = SAMPLE_W;
+
+  if (Rows != TABLE_ROW + 1) begin : gen_rows_check
+    $error("ldg_chan_buf: a bundle holds MAX_LAYERS columns and the layer-table row");
+  end
+  if (CFG.max_antennas != MAX_ANT) begin : gen_antenna_check
+    $error("ldg_chan_buf: built for MAX_ANT antennas");
+  end
+
+  // Bundle state
+  logic                         start;
+  logic          [    IdxW-1:0] start_bundle;
+  logic                         finish_q;
+  logic          [    IdxW-1:0] finish_bundle_q;
+  logic          [  SLOT_W-1:0] finish_slot_q;
+  logic signed   [NSHIFT_W-1:0] finish_shift;
+  logic                         table_done;
+  logic          [    IdxW-1:0] table_bundle;
+  logic                         fill_start;
+  logic          [    IdxW-1:0] fill_start_bundle;
+  logic                         fill_end;
+  logic          [    IdxW-1:0] fill_end_bundle;
+  logic          [      NB-1:0] bundle_free;
+  logic          [      NB-1:0] bundle_filling;
+  logic          [      NB-1:0] bundle_written;
+  logic          [      NB-1:0] bundle_ready;
+  logic          [  SLOT_W-1:0] bundle_slot       [NB];
+  exp_t                         bundle_exp        [NB];
+  logic signed   [NSHIFT_W-1:0] bundle_shift      [NB];
+
+  // Column register
+  column_write_t                wcol_q;
+  logic                         wcol_valid_q;
+  logic          [    IdxW-1:0] wcol_bundle;
+  logic                         wcol_first;
+  logic                         wcol_target_ok;
+  logic                         wcol_room;
+  logic                         wcol_go;
+  logic          [    MagW-1:0] wcol_mag;
+  logic          [    MagW-1:0] mag_q;
+
+  ldg_chan_state #(
+      .CFG(CFG)
+  ) u_state (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (start),
+      .start_bundle_i     (start_bundle),
+      .start_slot_i       (wcol_q.slot),
+      .start_exp_i        (wcol_q.bundle_exp),
+      .finish_i           (finish_q),
+      .finish_bundle_i    (finish_bundle_q),
+      .finish_shift_i     (finish_shift),
+      .table_i            (table_done),
+      .table_bundle_i     (table_bundle),
+      .fill_start_i       (fill_start),
+      .fill_start_bundle_i(fill_start_bundle),
+      .fill_start_slot_i  (fill_req_i.slot),
+      .fill_end_i         (fill_end),
+      .fill_end_bundle_i  (fill_end_bundle),
+      .close_i            (close_valid_i),
+      .close_bundle_i     (close_i.bundle[IdxW-1:0]),
+      .close_slot_i       (close_i.slot),
+      .free_o             (bundle_free),
+      .filling_o          (bundle_filling),
+      .written_o          (bundle_written),
+      .ready_o            (bundle_ready),
+      .slot_o             (bundle_slot),
+      .exp_o              (bundle_exp),
+      .shift_o            (bundle_shift)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Fill requests, one in service and one waiting
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    fill_req_t req;
+    logic [AddrW-1:0] base;
+    logic [LAYER_W-1:0] last_column;
+    ant_e antennas;
+    exp_t bundle_exp;
+    logic signed [NSHIFT_W-1:0] norm_shift;
+  } fill_entry_t;
+
+  fill_entry_t fill_new;
+  fill_entry_t cur_q;
+  fill_entry_t next_q;
+  logic cur_valid_q;
+  logic next_valid_q;
+  logic [LAYER_W-1:0] cur_column_q;
+  logic cur_table_q;
+  logic fill_accept;
+  logic read_go;
+  logic read_last;
+  logic [AddrW-1:0] read_addr;
+
+  assign fill_req_ready_o = !next_valid_q;
+  assign fill_accept = fill_req_valid_i && fill_req_ready_o;
+  assign fill_start = fill_accept;
+  assign fill_start_bundle = fill_req_i.bundle[IdxW-1:0];
+
+  always_comb begin
+    fill_new.req = fill_req_i;
+    fill_new.base = AddrW'(fill_start_bundle) * AddrW'(Rows);
+    fill_new.last_column = LAYER_W'(job_i[fill_req_i.slot].layers - LAYER_CNT_W'(1));
+    fill_new.antennas = job_i[fill_req_i.slot].antennas;
+    fill_new.bundle_exp = bundle_exp[fill_start_bundle];
+    fill_new.norm_shift = bundle_shift[fill_start_bundle];
+  end
+
+  assign read_go   = cur_valid_q;
+  assign read_last = cur_table_q || (cur_column_q == cur_q.last_column && !cur_q.req.with_table);
+  assign read_addr = cur_q.base + AddrW'(cur_table_q ? ROW_W'(TABLE_ROW) : ROW_W'(cur_column_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q  <= 1'b0;
+      next_valid_q <= 1'b0;
+      cur_column_q <= '0;
+      cur_table_q  <= 1'b0;
+    end else begin
+      if (!cur_valid_q || read_last) begin
+        cur_column_q <= '0;
+        cur_table_q  <= 1'b0;
+        if (next_valid_q) begin
+          cur_valid_q  <= 1'b1;
+          next_valid_q <= fill_accept;
+        end else begin
+          cur_valid_q <= fill_accept;
+        end
+      end else begin
+        if (cur_column_q == cur_q.last_column) begin
+          cur_table_q <= 1'b1;
+        end else begin
+          cur_column_q <= cur_column_q + LAYER_W'(1);
+        end
+        if (fill_accept) next_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!cur_valid_q || read_last) begin
+      if (next_valid_q) begin
+        cur_q <= next_q;
+        if (fill_accept) next_q <= fill_new;
+      end else if (fill_accept) begin
+        cur_q <= fill_new;
+      end
+    end else if (fill_accept) begin
+      next_q <= fill_new;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Layer-table write-back, one lane at a time in round-robin order
+  // ---------------------------------------------------------------------------
+
+  table_write_t tw_q;
+  logic tw_valid_q;
+  logic tw_go;
+  logic [LaneIdxW-1:0] rr_q;
+  logic [NL-1:0] tw_grant;
+  logic [LaneIdxW-1:0] tw_grant_lane;
+  logic tw_any;
+
+  always_comb begin
+    tw_grant = '0;
+    tw_grant_lane = '0;
+    tw_any = 1'b0;
+    for (int unsigned step = 0; step < NL; step++) begin
+      int unsigned lane;
+      lane = 32'(rr_q) + step;
+      if (lane >= NL) lane -= NL;
+      if (!tw_any && table_wr_valid_i[lane]) begin
+        tw_any = 1'b1;
+        tw_grant[lane] = 1'b1;
+        tw_grant_lane = LaneIdxW'(lane);
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NL; l++) begin : gen_table_ready
+    assign table_wr_ready_o[l] = !tw_valid_q && tw_grant[l];
+  end
+
+  assign tw_go = tw_valid_q && !read_go;
+  assign table_done = tw_go;
+  assign table_bundle = tw_q.bundle[IdxW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tw_valid_q <= 1'b0;
+      rr_q <= '0;
+    end else begin
+      if (tw_go) tw_valid_q <= 1'b0;
+      if (!tw_valid_q && tw_any) begin
+        tw_valid_q <= 1'b1;
+        rr_q <= (32'(tw_grant_lane) == NL - 1) ? '0 : tw_grant_lane + LaneIdxW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!tw_valid_q && tw_any) tw_q <= table_wr_i[tw_grant_lane];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Column writer
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [BUNDLE_W-1:0] bundle_number(logic [IdxW-1:0] index);
+    logic [BUNDLE_W-1:0] number;
+    number = '0;
+    number[IdxW-1:0] = index;
+    return number;
+  endfunction
+
+  // Written events wait in a small queue for the dispatcher
+  bundle_event_t written_fifo_q[WrittenDepth];
+  logic [WrittenPtrW-1:0] written_rd_q;
+  logic [WrittenPtrW-1:0] written_wr_q;
+  logic [WrittenPtrW:0] written_count_q;
+  logic written_pop;
+
+  assign col_ready_o = !wcol_valid_q;
+  assign wcol_bundle = wcol_q.bundle[IdxW-1:0];
+  assign wcol_first = wcol_q.column == '0;
+  assign wcol_target_ok = !wcol_first || bundle_free[wcol_bundle];
+  assign wcol_room = !wcol_q.last_of_bundle || 32'(written_count_q) + 32'(finish_q) < WrittenDepth;
+  assign wcol_go = wcol_valid_q && wcol_target_ok && wcol_room && !read_go && !tw_go;
+  assign start = wcol_go && wcol_first;
+  assign start_bundle = wcol_bundle;
+
+  // The shift needs only the leading one of the largest magnitude, which is also the
+  // leading one of the OR of all magnitudes, so we OR instead of comparing.
+  logic [ANT_W-1:0] wcol_active;
+
+  assign wcol_active = ANT_W'(antennas_of(job_i[wcol_q.slot].antennas));
+
+  always_comb begin
+    wcol_mag = '0;
+    for (int unsigned a = 0; a < MAX_ANT; a++) begin
+      if (ANT_W'(a) < wcol_active) begin
+        wcol_mag |= magnitude(wcol_q.data[a].i) | magnitude(wcol_q.data[a].q);
+      end
+    end
+  end
+
+  function automatic logic [MagW-1:0] magnitude(sample_t value);
+    return value[SAMPLE_W-1] ? MagW'(-value) : MagW'(value);
+  endfunction
+
+  // n = 12 - lead(m_max), or 0 for an all-zero bundle
+  always_comb begin
+    finish_shift = '0;
+    for (int unsigned bit_index = 0; bit_index < MagW; bit_index++) begin
+      if (mag_q[bit_index]) finish_shift = NSHIFT_W'(12 - int'(bit_index));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wcol_valid_q <= 1'b0;
+      finish_q <= 1'b0;
+      finish_bundle_q <= '0;
+      finish_slot_q <= '0;
+      mag_q <= '0;
+    end else begin
+      finish_q <= 1'b0;
+      if (col_valid_i && col_ready_o) wcol_valid_q <= 1'b1;
+      if (wcol_go) begin
+        wcol_valid_q <= 1'b0;
+        mag_q <= (wcol_first ? '0 : mag_q) | wcol_mag;
+        if (wcol_q.last_of_bundle) begin
+          finish_q <= 1'b1;
+          finish_bundle_q <= wcol_bundle;
+          finish_slot_q <= wcol_q.slot;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (col_valid_i && col_ready_o) wcol_q <= col_i;
+  end
+
+  assign written_pop = written_valid_o && written_ready_i;
+  assign written_valid_o = written_count_q != '0;
+  assign written_o = written_fifo_q[written_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_rd_q <= '0;
+      written_wr_q <= '0;
+      written_count_q <= '0;
+    end else begin
+      if (finish_q) written_wr_q <= written_wr_q + WrittenPtrW'(1);
+      if (written_pop) written_rd_q <= written_rd_q + WrittenPtrW'(1);
+      if (finish_q && !written_pop) written_count_q <= written_count_q + 1'b1;
+      if (written_pop && !finish_q) written_count_q <= written_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (finish_q) begin
+      written_fifo_q[written_wr_q].bundle <= bundle_number(finish_bundle_q);
+      written_fifo_q[written_wr_q].slot   <= finish_slot_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SRAM port
+  // ---------------------------------------------------------------------------
+
+  logic ram_req;
+  logic ram_we;
+  logic [AddrW-1:0] ram_addr;
+  column_t ram_wdata;
+  column_t ram_rdata;
+
+  always_comb begin
+    ram_req = read_go || tw_go || wcol_go;
+    ram_we = !read_go;
+    ram_wdata = tw_go ? column_t'(tw_q.table_row) : wcol_q.data;
+    if (read_go) begin
+      ram_addr = read_addr;
+    end else if (tw_go) begin
+      ram_addr = AddrW'(table_bundle) * AddrW'(Rows) + AddrW'(TABLE_ROW);
+    end else begin
+      ram_addr = AddrW'(wcol_bundle) * AddrW'(Rows) + AddrW'(wcol_q.column);
+    end
+  end
+
+  ldg_ram_1p #(
+      .WIDTH(COLUMN_W),
+      .DEPTH(Depth)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Fill output: the row read last cycle, normalized and registered
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    fill_req_t req;
+    logic table_row;
+    logic [LAYER_W-1:0] column;
+    logic last;
+    ant_e antennas;
+    exp_t bundle_exp;
+    logic signed [NSHIFT_W-1:0] norm_shift;
+  } read_meta_t;
+
+  read_meta_t read_q;
+  logic read_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= read_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_go) begin
+      read_q.req <= cur_q.req;
+      read_q.table_row <= cur_table_q;
+      read_q.column <= cur_column_q;
+      read_q.last <= read_last;
+      read_q.antennas <= cur_q.antennas;
+      read_q.bundle_exp <= cur_q.bundle_exp;
+      read_q.norm_shift <= cur_q.norm_shift;
+    end
+  end
+
+  // H' = round_shift(H, -n) for n in -3..12, as a left shift by n + 3 rounded at bit 3
+  function automatic sample_t normalize(sample_t value, logic signed [NSHIFT_W-1:0] shift);
+    logic signed [31:0] wide;
+    logic [3:0] left;
+    left = 4'(shift + NSHIFT_W'(3));
+    wide = 32'(value) <<< left;
+    wide = wide + 4;
+    return wide[SAMPLE_W+2:3];
+  endfunction
+
+  column_t fill_data;
+  logic [ANT_W-1:0] read_active;
+
+  assign read_active = ANT_W'(antennas_of(read_q.antennas));
+
+  always_comb begin
+    fill_data = ram_rdata;
+    if (!read_q.table_row) begin
+      for (int unsigned a = 0; a < MAX_ANT; a++) begin
+        if (ANT_W'(a) < read_active) begin
+          fill_data[a].i = normalize(ram_rdata[a].i, read_q.norm_shift);
+          fill_data[a].q = normalize(ram_rdata[a].q, read_q.norm_shift);
+        end else begin
+          fill_data[a] = '0;
+        end
+      end
+    end
+  end
+
+  assign fill_end = read_valid_q && read_q.last;
+  assign fill_end_bundle = read_q.req.bundle[IdxW-1:0];
+
+  logic fill_valid_q;
+  logic [LANE_W-1:0] fill_lane_q;
+  logic [QUARTER_W-1:0] fill_quarter_q;
+  logic [ROW_W-1:0] fill_row_q;
+  logic [BUNDLE_W-1:0] fill_bundle_q;
+  logic [SLOT_W-1:0] fill_slot_q;
+  exp_t fill_exp_q;
+  logic signed [NSHIFT_W-1:0] fill_shift_q;
+  logic fill_last_q;
+  column_t fill_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q <= 1'b0;
+    end else begin
+      fill_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid_q) begin
+      fill_lane_q <= read_q.req.lane;
+      fill_quarter_q <= read_q.req.quarter;
+      fill_row_q <= read_q.table_row ? ROW_W'(TABLE_ROW) : ROW_W'(read_q.column);
+      fill_bundle_q <= read_q.req.bundle;
+      fill_slot_q <= read_q.req.slot;
+      fill_exp_q <= read_q.bundle_exp;
+      fill_shift_q <= read_q.norm_shift;
+      fill_last_q <= read_q.last;
+      fill_data_q <= fill_data;
+    end
+  end
+
+  always_comb begin
+    fill_o.valid = fill_valid_q;
+    fill_o.lane = fill_lane_q;
+    fill_o.quarter = fill_quarter_q;
+    fill_o.row = fill_row_q;
+    fill_o.bundle = fill_bundle_q;
+    fill_o.slot = fill_slot_q;
+    fill_o.bundle_exp = fill_exp_q;
+    fill_o.norm_shift = fill_shift_q;
+    fill_o.last = fill_last_q;
+    fill_o.data = fill_data_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // READY event and zero-column counts
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_valid_o <= 1'b0;
+      ready_o <= '0;
+    end else begin
+      ready_valid_o <= tw_go;
+      if (tw_go) begin
+        ready_o.bundle <= tw_q.bundle;
+        ready_o.slot   <= tw_q.slot;
+      end
+    end
+  end
+
+  logic [15:0] zero_columns_q[NUM_SLOTS];
+  logic [16:0] zero_sum[NUM_SLOTS];
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      zero_sum[s] = {1'b0, zero_columns_q[s]};
+      if (tw_go && tw_q.slot == SLOT_W'(s)) zero_sum[s] += {1'b0, tw_q.zero_columns};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) zero_columns_q[s] <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        if (!job_i[s].valid) begin
+          zero_columns_q[s] <= '0;
+        end else begin
+          zero_columns_q[s] <= zero_sum[s][16] ? '1 : zero_sum[s][15:0];
+        end
+      end
+    end
+  end
+
+  assign zero_columns_o = zero_columns_q;
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {col_valid_i, fill_req_valid_i, written_ready_i, close_valid_i}
+  ))
+  else $error("ldg_chan_buf: unknown handshake input");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      col_valid_i && !col_ready_o |=> col_valid_i && $stable(
+      col_i
+  ))
+  else $error("ldg_chan_buf: column changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_req_valid_i && !fill_req_ready_o |=> fill_req_valid_i && $stable(
+      fill_req_i
+  ))
+  else $error("ldg_chan_buf: fill request changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      written_valid_o && !written_ready_i |=> written_valid_o && $stable(
+      written_o
+  ))
+  else $error("ldg_chan_buf: written event changed before it was taken");
+
+  for (genvar l = 0; l < NL; l++) begin : gen_table_checks
+    table_write_t table_in;
+    assign table_in = table_wr_i[l];
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        table_wr_valid_i[l] && !table_wr_ready_o[l] |=> table_wr_valid_i[l] && $stable(
+        table_in
+    ))
+    else $error("ldg_chan_buf: layer table of lane %0d changed before it was taken", l);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      col_valid_i |-> 32'(col_i.bundle) < NB && job_i[col_i.slot].valid &&
+      col_i.column <= LAYER_W'(job_i[col_i.slot].layers - LAYER_CNT_W'(1)))
+  else $error("ldg_chan_buf: column outside the buffer or its job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wcol_go && !wcol_first |-> bundle_filling[wcol_bundle] &&
+      bundle_slot[wcol_bundle] == wcol_q.slot)
+  else $error("ldg_chan_buf: column write to a bundle that is not FILLING for its slot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tw_go |-> bundle_written[table_bundle] && bundle_slot[table_bundle] == tw_q.slot)
+  else $error("ldg_chan_buf: layer table for a bundle that is not WRITTEN for its slot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_req_valid_i |-> 32'(fill_req_i.bundle) < NB && job_i[fill_req_i.slot].valid)
+  else $error("ldg_chan_buf: fill request outside the buffer or without a job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_accept && fill_req_i.with_table |-> bundle_ready[fill_start_bundle])
+  else $error("ldg_chan_buf: fill with the layer table of a bundle that is not READY");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_go |-> (bundle_written[cur_q.req.bundle[IdxW-1:0]] ||
+      bundle_ready[cur_q.req.bundle[IdxW-1:0]]) &&
+      bundle_slot[cur_q.req.bundle[IdxW-1:0]] == cur_q.req.slot)
+  else $error("ldg_chan_buf: fill reads a bundle that is not written for its slot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      close_valid_i |-> 32'(close_i.bundle) < NB)
+  else $error("ldg_chan_buf: close of a bundle beyond the buffer");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finish_q |-> written_count_q < (WrittenPtrW + 1)'(WrittenDepth) || written_pop)
+  else $error("ldg_chan_buf: written queue overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({read_go, tw_go, wcol_go}))
+  else $error("ldg_chan_buf: two accesses to the SRAM port in one cycle");
+`endif
+
+endmodule

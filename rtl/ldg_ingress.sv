@@ -1,0 +1,472 @@
+// Input streams of the block, assembled into REs for the dispatcher and columns for the
+// channel buffer. Received vectors (uplink jobs) and layer symbols (downlink jobs) share the
+// RE output and take the jobs in slot order, while channel columns follow their own slot
+// pointer. Each stream has its own framer for job starts, tags and TLAST. Here we align the
+// received vectors, zero inactive antennas and layers, and keep the statistics of each slot.
+module ldg_ingress
+  import ldg_pkg::*;
+#(
+    parameter ldg_cfg_t CFG = LDG_CFG_DEFAULT,
+    parameter type wide_in_t = ldg_pkg::wide_in_t,
+    parameter type narrow_in_t = ldg_pkg::narrow_in_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input job_slots_t job_i,
+
+    input  wide_in_t   rx_i,
+    output logic       rx_tready_o,
+    input  wide_in_t   chan_i,
+    output logic       chan_tready_o,
+    input  narrow_in_t sym_i,
+    output logic       sym_tready_o,
+
+    output re_t  re_o,
+    output logic re_valid_o,
+    input  logic re_ready_i,
+
+    output column_write_t col_o,
+    output logic          col_valid_o,
+    input  logic          col_ready_i,
+
+    input logic             cancel_valid_i,
+    input logic [TAG_W-1:0] cancel_tag_i,
+    input logic             uncancel_valid_i,
+    input logic [TAG_W-1:0] uncancel_tag_i,
+
+    output ingress_stats_t [NUM_SLOTS-1:0] stats_o
+);
+
+  localparam int unsigned SatCountW = $clog2(2 * MAX_ANT + 1);
+
+  if (CFG.max_antennas != MAX_ANT || CFG.max_layers != MAX_LAYERS) begin : gen_size_check
+    $error("ldg_ingress: built for MAX_ANT antennas and MAX_LAYERS layers");
+  end
+
+  // Cancelled tags
+  logic [2**TAG_W-1:0] cancelled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancelled_q <= '0;
+    end else begin
+      if (cancel_valid_i) cancelled_q[cancel_tag_i] <= 1'b1;
+      if (uncancel_valid_i) cancelled_q[uncancel_tag_i] <= 1'b0;
+    end
+  end
+
+  // Job pointers
+  logic [SLOT_W-1:0] re_slot_q;
+  logic [NUM_SLOTS-1:0] re_done_q;
+  logic [SLOT_W-1:0] chan_slot_q;
+  logic [NUM_SLOTS-1:0] chan_done_q;
+
+  // Current and next job of each pointer
+  logic re_job_valid;
+  logic re_downlink;
+  logic [TAG_W-1:0] re_tag;
+  logic [LAYER_CNT_W-1:0] re_layers;
+  ant_e re_antennas;
+  logic [4:0] re_symbols;
+  logic [SUBC_W-1:0] re_subcarriers;
+  exp_t re_e_ref;
+  logic re_next_valid;
+  logic re_next_downlink;
+  logic [TAG_W-1:0] re_next_tag;
+  logic chan_job_valid;
+  logic [TAG_W-1:0] chan_tag;
+  logic [LAYER_CNT_W-1:0] chan_layers;
+  ant_e chan_antennas;
+  logic [BUNDLE_W-1:0] chan_first_bundle;
+  logic [BUNDLE_CNT_W-1:0] chan_bundle_count;
+  logic chan_next_valid;
+  logic [TAG_W-1:0] chan_next_tag;
+
+  assign re_job_valid = job_i[re_slot_q].valid && !re_done_q[re_slot_q];
+  assign re_downlink = job_i[re_slot_q].mode == MODE_DOWNLINK;
+  assign re_tag = job_i[re_slot_q].tag;
+  assign re_layers = job_i[re_slot_q].layers;
+  assign re_antennas = job_i[re_slot_q].antennas;
+  assign re_symbols = job_i[re_slot_q].symbols;
+  assign re_subcarriers = job_i[re_slot_q].subcarriers;
+  assign re_e_ref = job_i[re_slot_q].e_ref;
+  assign re_next_valid = job_i[~re_slot_q].valid && !re_done_q[~re_slot_q];
+  assign re_next_downlink = job_i[~re_slot_q].mode == MODE_DOWNLINK;
+  assign re_next_tag = job_i[~re_slot_q].tag;
+  assign chan_job_valid = job_i[chan_slot_q].valid && !chan_done_q[chan_slot_q];
+  assign chan_tag = job_i[chan_slot_q].tag;
+  assign chan_layers = job_i[chan_slot_q].layers;
+  assign chan_antennas = job_i[chan_slot_q].antennas;
+  assign chan_first_bundle = job_i[chan_slot_q].first_bundle;
+  assign chan_bundle_count = job_i[chan_slot_q].bundle_count;
+  assign chan_next_valid = job_i[~chan_slot_q].valid && !chan_done_q[~chan_slot_q];
+  assign chan_next_tag = job_i[~chan_slot_q].tag;
+
+  // Last item and group of each job
+  logic [SUBC_W-1:0] re_last_item;
+  logic [SYM_W-1:0] re_last_group;
+  logic [LAYER_W-1:0] chan_last_item;
+  logic [BUNDLE_W-1:0] chan_last_group;
+
+  assign re_last_item = re_subcarriers - SUBC_W'(1);
+  assign re_last_group = SYM_W'(re_symbols - 5'd1);
+  assign chan_last_item = LAYER_W'(chan_layers - LAYER_CNT_W'(1));
+  assign chan_last_group = BUNDLE_W'(chan_bundle_count - BUNDLE_CNT_W'(1));
+
+  // Exponent of the last beat taken. While an item waits for its last beat, no other beat
+  // is taken, so this is the exponent of the item's first beat.
+  exp_t rx_exp_q;
+  exp_t chan_exp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_exp_q   <= '0;
+      chan_exp_q <= '0;
+    end else begin
+      if (rx_i.tvalid && rx_tready_o) rx_exp_q <= rx_i.tuser.exponent;
+      if (chan_i.tvalid && chan_tready_o) chan_exp_q <= chan_i.tuser.exponent;
+    end
+  end
+
+  // Received vectors
+  logic [2*WIDE_W-1:0] rx_data;
+  logic [SUBC_W-1:0] rx_item;
+  logic [SYM_W-1:0] rx_group;
+  logic rx_last_of_group;
+  logic rx_valid;
+  logic rx_job_end;
+  logic rx_started;
+  logic rx_tag_error;
+  logic rx_framing_error;
+
+  ldg_ingress_framer #(
+      .DATA_W   (WIDE_W),
+      .TWO_BEATS(1'b1),
+      .ITEM_W   (SUBC_W),
+      .GROUP_W  (SYM_W)
+  ) u_rx_framer (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .in_data_i          (rx_i.tdata),
+      .in_sof_i           (rx_i.tuser.sof),
+      .in_tag_i           (rx_i.tuser.tag),
+      .in_last_i          (rx_i.tlast),
+      .in_valid_i         (rx_i.tvalid),
+      .in_ready_o         (rx_tready_o),
+      .job_valid_i        (re_job_valid && !re_downlink),
+      .job_tag_i          (re_tag),
+      .job_last_item_i    (re_last_item),
+      .job_last_group_i   (re_last_group),
+      .next_valid_i       (re_next_valid && !re_next_downlink),
+      .next_tag_i         (re_next_tag),
+      .cancelled_i        (cancelled_q),
+      .out_data_o         (rx_data),
+      .out_item_o         (rx_item),
+      .out_group_o        (rx_group),
+      .out_last_of_group_o(rx_last_of_group),
+      .out_valid_o        (rx_valid),
+      .out_ready_i        (re_ready_i),
+      .job_end_o          (rx_job_end),
+      .started_o          (rx_started),
+      .tag_error_o        (rx_tag_error),
+      .framing_error_o    (rx_framing_error)
+  );
+
+  // Beat 1 reaches re_o through the alignment alone, because it may only leave the stream
+  // when the dispatcher takes the RE. The dispatcher registers the RE.
+  column_t rx_aligned;
+  logic [2*MAX_ANT-1:0] rx_sat;
+
+  ldg_ingress_align u_align (
+      .data_i    (column_t'(rx_data)),
+      .exp_i     (rx_exp_q),
+      .ref_i     (re_e_ref),
+      .antennas_i(re_antennas),
+      .data_o    (rx_aligned),
+      .sat_o     (rx_sat)
+  );
+
+  // Layer symbols
+  logic [NARROW_W-1:0] sym_data;
+  logic [SUBC_W-1:0] sym_item;
+  logic [SYM_W-1:0] sym_group;
+  logic sym_last_of_group;
+  logic sym_valid;
+  logic sym_job_end;
+  logic sym_started;
+  logic sym_tag_error;
+  logic sym_framing_error;
+
+  ldg_ingress_framer #(
+      .DATA_W   (NARROW_W),
+      .TWO_BEATS(1'b0),
+      .ITEM_W   (SUBC_W),
+      .GROUP_W  (SYM_W)
+  ) u_sym_framer (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .in_data_i          (sym_i.tdata),
+      .in_sof_i           (sym_i.tuser.sof),
+      .in_tag_i           (sym_i.tuser.tag),
+      .in_last_i          (sym_i.tlast),
+      .in_valid_i         (sym_i.tvalid),
+      .in_ready_o         (sym_tready_o),
+      .job_valid_i        (re_job_valid && re_downlink),
+      .job_tag_i          (re_tag),
+      .job_last_item_i    (re_last_item),
+      .job_last_group_i   (re_last_group),
+      .next_valid_i       (re_next_valid && re_next_downlink),
+      .next_tag_i         (re_next_tag),
+      .cancelled_i        (cancelled_q),
+      .out_data_o         (sym_data),
+      .out_item_o         (sym_item),
+      .out_group_o        (sym_group),
+      .out_last_of_group_o(sym_last_of_group),
+      .out_valid_o        (sym_valid),
+      .out_ready_i        (re_ready_i),
+      .job_end_o          (sym_job_end),
+      .started_o          (sym_started),
+      .tag_error_o        (sym_tag_error),
+      .framing_error_o    (sym_framing_error)
+  );
+
+  layer_vec_t sym_masked;
+
+  always_comb begin
+    sym_masked = layer_vec_t'(sym_data);
+    for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
+      if (LAYER_CNT_W'(u) >= re_layers) sym_masked[u] = '0;
+    end
+  end
+
+  // RE out
+  always_comb begin
+    re_o.slot = re_slot_q;
+    if (re_downlink) begin
+      re_o.symbol         = sym_group;
+      re_o.subcarrier     = sym_item;
+      re_o.last_of_symbol = sym_last_of_group;
+      re_o.data           = column_t'(sym_masked);
+    end else begin
+      re_o.symbol         = rx_group;
+      re_o.subcarrier     = rx_item;
+      re_o.last_of_symbol = rx_last_of_group;
+      re_o.data           = rx_aligned;
+    end
+    re_o.first_of_job = re_o.symbol == '0 && re_o.subcarrier == '0;
+    re_o.last_of_job  = re_o.last_of_symbol && re_o.symbol == re_last_group;
+  end
+
+  assign re_valid_o = rx_valid || sym_valid;
+
+  // Channel columns
+  logic [2*WIDE_W-1:0] chan_data;
+  exp_t bundle_exp_q;
+  logic [LAYER_W-1:0] chan_item;
+  logic [BUNDLE_W-1:0] chan_group;
+  logic chan_last_of_group;
+  logic chan_job_end;
+  logic chan_started;
+  logic chan_tag_error;
+  logic chan_framing_error;
+
+  ldg_ingress_framer #(
+      .DATA_W   (WIDE_W),
+      .TWO_BEATS(1'b1),
+      .ITEM_W   (LAYER_W),
+      .GROUP_W  (BUNDLE_W)
+  ) u_chan_framer (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .in_data_i          (chan_i.tdata),
+      .in_sof_i           (chan_i.tuser.sof),
+      .in_tag_i           (chan_i.tuser.tag),
+      .in_last_i          (chan_i.tlast),
+      .in_valid_i         (chan_i.tvalid),
+      .in_ready_o         (chan_tready_o),
+      .job_valid_i        (chan_job_valid),
+      .job_tag_i          (chan_tag),
+      .job_last_item_i    (chan_last_item),
+      .job_last_group_i   (chan_last_group),
+      .next_valid_i       (chan_next_valid),
+      .next_tag_i         (chan_next_tag),
+      .cancelled_i        (cancelled_q),
+      .out_data_o         (chan_data),
+      .out_item_o         (chan_item),
+      .out_group_o        (chan_group),
+      .out_last_of_group_o(chan_last_of_group),
+      .out_valid_o        (col_valid_o),
+      .out_ready_i        (col_ready_i),
+      .job_end_o          (chan_job_end),
+      .started_o          (chan_started),
+      .tag_error_o        (chan_tag_error),
+      .framing_error_o    (chan_framing_error)
+  );
+
+  logic [ANT_W-1:0] chan_active;
+
+  assign chan_active = ANT_W'(antennas_of(chan_antennas));
+
+  always_comb begin
+    col_o.slot = chan_slot_q;
+    col_o.bundle = chan_first_bundle + chan_group;
+    col_o.column = chan_item;
+    col_o.last_of_bundle = chan_last_of_group;
+    col_o.bundle_exp = chan_item == '0 ? chan_exp_q : bundle_exp_q;
+    col_o.data = column_t'(chan_data);
+    for (int unsigned a = 0; a < MAX_ANT; a++) begin
+      if (ANT_W'(a) >= chan_active) col_o.data[a] = '0;
+    end
+  end
+
+  // Bundle exponent from the first column of the bundle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bundle_exp_q <= '0;
+    end else if (col_valid_o && col_ready_i && chan_item == '0) begin
+      bundle_exp_q <= chan_exp_q;
+    end
+  end
+
+  // Slot order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      re_slot_q   <= '0;
+      re_done_q   <= '0;
+      chan_slot_q <= '0;
+      chan_done_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        if (!job_i[s].valid) re_done_q[s] <= 1'b0;
+        if (!job_i[s].valid) chan_done_q[s] <= 1'b0;
+      end
+      if (rx_job_end || sym_job_end) begin
+        re_done_q[re_slot_q] <= 1'b1;
+        re_slot_q <= ~re_slot_q;
+      end
+      if (chan_job_end) begin
+        chan_done_q[chan_slot_q] <= 1'b1;
+        chan_slot_q <= ~chan_slot_q;
+      end
+    end
+  end
+
+  // Input saturation count, two cycles behind the RE
+  logic [2*MAX_ANT-1:0] sat_flags_q;
+  logic [SLOT_W-1:0] sat_flags_slot_q;
+  logic sat_flags_valid_q;
+  logic [SatCountW-1:0] sat_count_q;
+  logic [SLOT_W-1:0] sat_count_slot_q;
+  logic sat_count_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_flags_valid_q <= 1'b0;
+      sat_count_valid_q <= 1'b0;
+    end else begin
+      sat_flags_valid_q <= rx_valid && re_ready_i;
+      sat_count_valid_q <= sat_flags_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rx_valid && re_ready_i) begin
+      sat_flags_q <= rx_sat;
+      sat_flags_slot_q <= re_slot_q;
+    end
+    if (sat_flags_valid_q) begin
+      sat_count_q <= SatCountW'($countones(sat_flags_q));
+      sat_count_slot_q <= sat_flags_slot_q;
+    end
+  end
+
+  // Statistics per slot
+  function automatic logic [15:0] add_sat16(logic [15:0] count, logic [1:0] increment);
+    logic [16:0] sum;
+    sum = {1'b0, count} + 17'(increment);
+    return sum[16] ? 16'hffff : sum[15:0];
+  endfunction
+
+  ingress_stats_t [NUM_SLOTS-1:0] stats_q;
+  logic [NUM_SLOTS-1:0] started;
+  logic [NUM_SLOTS-1:0][1:0] tag_errors;
+  logic [NUM_SLOTS-1:0][1:0] framing_errors;
+  logic [NUM_SLOTS-1:0][32:0] saturations;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      logic re_here;
+      logic chan_here;
+      re_here = re_slot_q == SLOT_W'(s);
+      chan_here = chan_slot_q == SLOT_W'(s);
+      started[s] = (re_here && (rx_started || sym_started)) || (chan_here && chan_started);
+      tag_errors[s] = 2'(re_here && (rx_tag_error || sym_tag_error)) +
+          2'(chan_here && chan_tag_error);
+      framing_errors[s] = 2'(re_here && (rx_framing_error || sym_framing_error)) +
+          2'(chan_here && chan_framing_error);
+      saturations[s] = {1'b0, stats_q[s].input_saturations};
+      if (sat_count_valid_q && sat_count_slot_q == SLOT_W'(s)) begin
+        saturations[s] += 33'(sat_count_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stats_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        if (!job_i[s].valid) begin
+          stats_q[s] <= '0;
+        end else begin
+          if (started[s]) stats_q[s].started <= 1'b1;
+          stats_q[s].tag_errors <= add_sat16(stats_q[s].tag_errors, tag_errors[s]);
+          stats_q[s].framing_errors <= add_sat16(stats_q[s].framing_errors, framing_errors[s]);
+          stats_q[s].input_saturations <= saturations[s][32] ? '1 : saturations[s][31:0];
+        end
+      end
+    end
+  end
+
+  assign stats_o = stats_q;
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge clk_i) !rst_ni |-> !rx_tready_o && !chan_tready_o && !sym_tready_o)
+  else $error("ldg_ingress: stream ready in reset");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_valid && sym_valid))
+  else $error("ldg_ingress: received vector and layer symbols offered together");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) re_valid_o |-> re_job_valid)
+  else $error("ldg_ingress: RE without a current job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) col_valid_o |-> chan_job_valid)
+  else $error("ldg_ingress: column without a current job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      re_valid_o && !re_ready_i |=> re_valid_o && $stable(
+      re_o
+  ))
+  else $error("ldg_ingress: RE changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      col_valid_o && !col_ready_i |=> col_valid_o && $stable(
+      col_o
+  ))
+  else $error("ldg_ingress: column changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_job_end && sym_job_end))
+  else $error("ldg_ingress: two RE jobs ended together");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(cancel_valid_i && uncancel_valid_i && cancel_tag_i == uncancel_tag_i))
+  else $error("ldg_ingress: tag cancelled and accepted in one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      col_valid_o |-> 32'(col_o.bundle) < CFG.num_bundles)
+  else $error("ldg_ingress: column for a bundle beyond the buffer");
+`endif
+
+endmodule

@@ -1,0 +1,351 @@
+// Framing of one input stream: job start and tag checks, TLAST checks, padding and dropping.
+// A beat that does not complete an item waits in the hold register, where a start-of-job
+// beat is classified against the current and the next job of the stream. An item leaves
+// while its last beat is still on the stream, and that beat is taken only with the item,
+// so out_ready_i goes straight to in_ready_o. Items lost to an early TLAST or a missing
+// start are padded with zeros, so every job leaves with exactly its item count.
+module ldg_ingress_framer
+  import ldg_pkg::*;
+#(
+    parameter  int unsigned DATA_W    = WIDE_W,
+    parameter  bit          TWO_BEATS = 1'b1,
+    parameter  int unsigned ITEM_W    = SUBC_W,
+    parameter  int unsigned GROUP_W   = SYM_W,
+    localparam int unsigned OutW      = TWO_BEATS ? 2 * DATA_W : DATA_W
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Stream
+    input  logic [DATA_W-1:0] in_data_i,
+    input  logic              in_sof_i,
+    input  logic [ TAG_W-1:0] in_tag_i,
+    input  logic              in_last_i,
+    input  logic              in_valid_i,
+    output logic              in_ready_o,
+
+    // Current and next job of this stream
+    input logic                job_valid_i,
+    input logic [   TAG_W-1:0] job_tag_i,
+    input logic [  ITEM_W-1:0] job_last_item_i,
+    input logic [ GROUP_W-1:0] job_last_group_i,
+    input logic                next_valid_i,
+    input logic [   TAG_W-1:0] next_tag_i,
+    input logic [2**TAG_W-1:0] cancelled_i,
+
+    // Items, beat 0 in the low half
+    output logic [   OutW-1:0] out_data_o,
+    output logic [ ITEM_W-1:0] out_item_o,
+    output logic [GROUP_W-1:0] out_group_o,
+    output logic               out_last_of_group_o,
+    output logic               out_valid_o,
+    input  logic               out_ready_i,
+
+    // Events of the current job
+    output logic job_end_o,
+    output logic started_o,
+    output logic tag_error_o,
+    output logic framing_error_o
+);
+
+  typedef enum logic [1:0] {
+    SYNC_HUNT,
+    SYNC_STEP,
+    SYNC_DROP
+  } sync_e;
+
+  typedef enum logic [1:0] {
+    HOLD_EMPTY,
+    HOLD_RAW,
+    HOLD_BEAT0,
+    HOLD_ITEM
+  } hold_e;
+
+  typedef enum logic [1:0] {
+    PAD_NONE,
+    PAD_GROUP,
+    PAD_JOB
+  } pad_e;
+
+  sync_e               sync_q;
+  sync_e               sync_d;
+  hold_e               hold_q;
+  hold_e               hold_d;
+  pad_e                pad_q;
+  pad_e                pad_d;
+  logic                started_q;
+  logic                started_d;
+  logic                open_q;
+  logic                drop_odd_q;
+  logic                drop_odd_d;
+  logic  [ ITEM_W-1:0] item_q;
+  logic  [ ITEM_W-1:0] item_d;
+  logic  [GROUP_W-1:0] group_q;
+  logic  [GROUP_W-1:0] group_d;
+  logic  [ DATA_W-1:0] hold_data_q;
+  logic  [  TAG_W-1:0] hold_tag_q;
+  logic                hold_last_q;
+  logic                hold_load;
+
+  // Position in the job
+  logic                last_of_group;
+  logic                last_of_job;
+
+  assign last_of_group = item_q == job_last_item_i;
+  assign last_of_job   = last_of_group && group_q == job_last_group_i;
+
+  // Stream side
+  logic port_item;
+  logic take_free;
+  logic in_fire;
+
+  if (TWO_BEATS) begin : gen_port_two
+    assign port_item = hold_q == HOLD_BEAT0 && !hold_last_q;
+  end else begin : gen_port_one
+    assign port_item = sync_q == SYNC_STEP && hold_q == HOLD_EMPTY && pad_q == PAD_NONE;
+  end
+
+  assign take_free = open_q && hold_q == HOLD_EMPTY && pad_q == PAD_NONE;
+  assign in_ready_o = port_item ? out_ready_i : take_free;
+  assign in_fire = in_valid_i && in_ready_o;
+
+  // Item side
+  logic item_real;
+  logic item_cut;
+  logic item_tlast;
+  logic out_fire;
+
+  always_comb begin
+    out_valid_o = 1'b0;
+    out_data_o  = '0;
+    item_real   = 1'b0;
+    item_cut    = 1'b0;
+    item_tlast  = 1'b0;
+    if (pad_q != PAD_NONE) begin
+      out_valid_o = 1'b1;
+    end else if (TWO_BEATS && hold_q == HOLD_BEAT0) begin
+      out_valid_o = hold_last_q || in_valid_i;
+      item_real   = 1'b1;
+      item_cut    = hold_last_q || in_sof_i;
+      item_tlast  = hold_last_q || in_last_i;
+      out_data_o[DATA_W-1:0] = hold_data_q;
+      if (!item_cut) out_data_o[OutW-1-:DATA_W] = in_data_i;
+    end else if (!TWO_BEATS && hold_q == HOLD_ITEM) begin
+      out_valid_o = 1'b1;
+      item_real = 1'b1;
+      item_tlast = hold_last_q;
+      out_data_o[DATA_W-1:0] = hold_data_q;
+    end else if (!TWO_BEATS && port_item) begin
+      out_valid_o = in_valid_i && !in_sof_i;
+      item_real = 1'b1;
+      item_tlast = in_last_i;
+      out_data_o[DATA_W-1:0] = in_data_i;
+    end
+  end
+
+  assign out_fire = out_valid_o && out_ready_i;
+  assign out_item_o = item_q;
+  assign out_group_o = group_q;
+  assign out_last_of_group_o = last_of_group;
+
+  // Start-of-job beat in the hold register
+  logic hold_cancelled;
+  logic classify;
+
+  assign hold_cancelled = cancelled_i[hold_tag_q];
+  assign classify = hold_q == HOLD_RAW && pad_q == PAD_NONE;
+
+  // Framing decisions
+  always_comb begin
+    sync_d          = sync_q;
+    hold_d          = hold_q;
+    pad_d           = pad_q;
+    started_d       = started_q;
+    drop_odd_d      = drop_odd_q;
+    item_d          = item_q;
+    group_d         = group_q;
+    hold_load       = 1'b0;
+    job_end_o       = 1'b0;
+    started_o       = 1'b0;
+    tag_error_o     = 1'b0;
+    framing_error_o = 1'b0;
+
+    // Item out
+    if (out_fire) begin
+      if (last_of_group) begin
+        item_d  = '0;
+        group_d = group_q + GROUP_W'(1);
+      end else begin
+        item_d = item_q + ITEM_W'(1);
+      end
+      if (item_real) begin
+        hold_d = HOLD_EMPTY;
+        framing_error_o = TWO_BEATS && item_cut;
+        if (in_fire && in_sof_i) begin
+          // A new job starts inside this item, so its first beat waits for classification.
+          hold_d = HOLD_RAW;
+          hold_load = 1'b1;
+          sync_d = SYNC_HUNT;
+        end else if (last_of_group) begin
+          if (!item_tlast && !last_of_job) begin
+            sync_d = SYNC_DROP;
+            drop_odd_d = 1'b0;
+          end else begin
+            sync_d = SYNC_STEP;
+          end
+          if (!item_tlast && last_of_job) framing_error_o = 1'b1;
+        end else if (item_tlast) begin
+          pad_d = PAD_GROUP;
+        end
+      end else begin
+        framing_error_o = pad_q == PAD_GROUP;
+        if (last_of_group && pad_q == PAD_GROUP) begin
+          pad_d  = PAD_NONE;
+          sync_d = SYNC_STEP;
+        end
+      end
+      if (last_of_job) begin
+        job_end_o = 1'b1;
+        item_d    = '0;
+        group_d   = '0;
+        started_d = 1'b0;
+        pad_d     = PAD_NONE;
+        sync_d    = SYNC_HUNT;
+      end
+    end else if (in_fire && !port_item) begin
+      // Beat taken into a free hold register, or dropped
+      if (in_sof_i) begin
+        hold_d = HOLD_RAW;
+        hold_load = 1'b1;
+      end else if (TWO_BEATS && sync_q == SYNC_STEP) begin
+        hold_d = HOLD_BEAT0;
+        hold_load = 1'b1;
+      end else if (sync_q == SYNC_DROP) begin
+        framing_error_o = !TWO_BEATS || !drop_odd_q;
+        drop_odd_d = !drop_odd_q;
+        if (in_last_i) sync_d = SYNC_STEP;
+      end
+    end else if (in_fire && in_sof_i) begin
+      // Start beat where a one-beat item was due
+      hold_d = HOLD_RAW;
+      hold_load = 1'b1;
+      sync_d = SYNC_HUNT;
+    end
+
+    // Classify a held start-of-job beat
+    if (classify) begin
+      if (!job_valid_i) begin
+        if (hold_cancelled) hold_d = HOLD_EMPTY;
+      end else if (!started_q && hold_tag_q == job_tag_i) begin
+        started_d = 1'b1;
+        started_o = 1'b1;
+        sync_d    = SYNC_STEP;
+        hold_d    = TWO_BEATS ? HOLD_BEAT0 : HOLD_ITEM;
+      end else if (next_valid_i && hold_tag_q == next_tag_i) begin
+        // The next job has begun, so we complete the current one with zeros.
+        pad_d       = PAD_JOB;
+        sync_d      = SYNC_HUNT;
+        tag_error_o = 1'b1;
+        started_d   = 1'b1;
+        started_o   = !started_q;
+      end else begin
+        hold_d      = HOLD_EMPTY;
+        sync_d      = SYNC_HUNT;
+        tag_error_o = !hold_cancelled;
+      end
+    end
+
+    // A job withdrawn in mid-stream is abandoned
+    if (!job_valid_i && (started_q || sync_q != SYNC_HUNT || pad_q != PAD_NONE ||
+                         hold_q == HOLD_BEAT0 || hold_q == HOLD_ITEM)) begin
+      sync_d    = SYNC_HUNT;
+      pad_d     = PAD_NONE;
+      started_d = 1'b0;
+      item_d    = '0;
+      group_d   = '0;
+      if (hold_q == HOLD_BEAT0 || hold_q == HOLD_ITEM) hold_d = HOLD_EMPTY;
+      job_end_o       = 1'b0;
+      started_o       = 1'b0;
+      tag_error_o     = 1'b0;
+      framing_error_o = 1'b0;
+    end
+  end
+
+  // State
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q      <= SYNC_HUNT;
+      hold_q      <= HOLD_EMPTY;
+      pad_q       <= PAD_NONE;
+      started_q   <= 1'b0;
+      open_q      <= 1'b0;
+      drop_odd_q  <= 1'b0;
+      item_q      <= '0;
+      group_q     <= '0;
+      hold_tag_q  <= '0;
+      hold_last_q <= 1'b0;
+    end else begin
+      sync_q     <= sync_d;
+      hold_q     <= hold_d;
+      pad_q      <= pad_d;
+      started_q  <= started_d;
+      open_q     <= 1'b1;
+      drop_odd_q <= drop_odd_d;
+      item_q     <= item_d;
+      group_q    <= group_d;
+      if (hold_load) begin
+        hold_tag_q  <= in_tag_i;
+        hold_last_q <= in_last_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hold_load) hold_data_q <= in_data_i;
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge clk_i) !rst_ni |-> !in_ready_o)
+  else $error("ldg_ingress_framer: ready in reset");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {in_valid_i, out_ready_i, job_valid_i}
+  ))
+  else $error("ldg_ingress_framer: unknown handshake or job input");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+      {in_data_i, in_sof_i, in_tag_i, in_last_i}
+  ))
+  else $error("ldg_ingress_framer: stream beat changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      {out_data_o, out_item_o, out_group_o}
+  ))
+  else $error("ldg_ingress_framer: item changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> job_valid_i)
+  else $error("ldg_ingress_framer: item without a current job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_q == HOLD_BEAT0 || hold_q == HOLD_ITEM |-> started_q)
+  else $error("ldg_ingress_framer: item held for a job that has not started");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pad_q != PAD_NONE |-> hold_q == HOLD_EMPTY || hold_q == HOLD_RAW)
+  else $error("ldg_ingress_framer: padding while an item is held");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_i |-> item_q <= job_last_item_i && group_q <= job_last_group_i)
+  else $error("ldg_ingress_framer: position beyond the job");
+
+  if (TWO_BEATS) begin : gen_two_beat_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        hold_q == HOLD_BEAT0 && !hold_last_q && out_ready_i |-> in_ready_o)
+    else $error("ldg_ingress_framer: last beat not taken with its item");
+  end
+`endif
+
+endmodule
