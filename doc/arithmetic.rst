@@ -292,7 +292,7 @@ w_u (demapper weight, uplink modes)
    are zero.
 
 a_u (``box_radius``, Q4.11, box mode only)
-   ``a = usat(round_shift(ALPHA_Q14[mod_u], -3 - c), 15)``, the box radius
+   ``a = usat(round_shift(ALPHA_Q14[mod_u], 3 + c), 15)``, the box radius
    ``alpha * 2^-c`` in z units. Zero in the other modes.
 
 s_shift (downlink only, one value for the bundle)
@@ -303,7 +303,15 @@ s_shift (downlink only, one value for the bundle)
    are. The output normalization removes the scale. Zero in the uplink
    modes.
 
-The zero-column count of a bundle is the number of flagged layers.
+The zero-column count of a bundle is the number of flagged layers. Entries
+of layers u >= U are zero in the layer-table row.
+
+Results
+-------
+
+An uplink result carries z_u and the demapper fields (``w``, ``rho``,
+``zero``) of layers u < U and zero for the other layers. The payload bits
+above ``up_payload_t`` are zero.
 
 Coordinate update
 -----------------

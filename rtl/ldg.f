@@ -17,3 +17,12 @@ rtl/ldg_demap_layer.sv
 rtl/ldg_demap.sv
 rtl/ldg_precode_out.sv
 rtl/ldg_out.sv
+rtl/ldg_lane_delay.sv
+rtl/ldg_lane_tags.sv
+rtl/ldg_lane_fifo.sv
+rtl/ldg_lane_rx_queue.sv
+rtl/ldg_lane_dot.sv
+rtl/ldg_lane_update.sv
+rtl/ldg_lane_resid.sv
+rtl/ldg_lane_post.sv
+rtl/ldg_lane.sv

@@ -1,0 +1,712 @@
+// One detection lane: a loop of 16 pipeline stages that runs one coordinate-descent pass per cycle.
+// Context c owns phase c, so its residual leaves the last stage exactly when its next pass enters
+// the first, and the residual and the pass's column travel down the loop with the pass. The lane
+// also holds the rx queue, the column store with its layer tables, the z/v/s store, the
+// preprocessing post-path and the result FIFO.
+module ldg_lane
+  import ldg_pkg::*;
+#(
+    parameter ldg_cfg_t CFG = LDG_CFG_DEFAULT
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic         [LANE_W-1:0] lane_id_i,
+    input  job_slots_t                job_i,
+    input  pass_t                     pass_i,
+    input  logic                      rx_push_i,
+    input  column_t                   rx_data_i,
+    input  fill_t                     fill_i,
+    output logic                      table_wr_valid_o,
+    input  logic                      table_wr_ready_i,
+    output table_write_t              table_wr_o,
+    output logic                      result_valid_o,
+    input  logic                      result_ready_i,
+    output result_t                   result_o
+);
+
+  // Loop stages of the units
+  localparam int unsigned StageOperand = 1;
+  localparam int unsigned StageSymbol = 6;
+  localparam int unsigned StageTree = 7;
+  localparam int unsigned StageZRead = 8;
+  localparam int unsigned StageZRow = 9;
+  localparam int unsigned StageDelta = 12;
+  localparam int unsigned StageResid = 15;
+  localparam int unsigned TagStages = StageDelta;
+
+  localparam int unsigned NumAnt = CFG.max_antennas;
+  localparam int unsigned LayerVecW = $bits(layer_vec_t);
+
+  if (CFG.num_contexts != LOOP_STAGES || LOOP_STAGES != NUM_CTX) begin : gen_context_check
+    $error("ldg_lane: the loop length must equal the number of contexts");
+  end
+  if (StageResid + 1 != LOOP_STAGES) begin : gen_loop_check
+    $error("ldg_lane: the residual must return after exactly LOOP_STAGES cycles");
+  end
+
+  typedef struct packed {
+    logic [BUNDLE_W-1:0] bundle;
+    logic [SLOT_W-1:0] slot;
+    exp_t bundle_exp;
+    logic [NSHIFT_W-1:0] norm_shift;
+  } quarter_meta_t;
+
+  typedef struct packed {
+    logic [SSHIFT_W-1:0] s_shift;
+    sample_t box_radius;
+    logic [GAIN_W-1:0] gain;
+    logic [DSHIFT_W-1:0] d_shift;
+    logic [DMANT_W-1:0] d_mant;
+  } update_entry_t;
+
+  typedef demap_param_t [MAX_LAYERS-1:0] demap_vec_t;
+
+  typedef struct packed {
+    logic zero;
+    logic [RECIP_MANT_W-1:0] mant;
+    logic [RECIP_EXP_W-1:0] exp;
+  } isqrt_t;
+
+  function automatic logic [COL_ADDR_W-1:0] column_address(logic [QUARTER_W-1:0] quarter,
+                                                           logic [LAYER_W-1:0] layer);
+    return {quarter, 3'b000} + COL_ADDR_W'(layer);
+  endfunction
+
+  function automatic logic wide_bundle(logic [LAYER_CNT_W-1:0] layers);
+    return layers > LAYER_CNT_W'(QUARTER_COLS);
+  endfunction
+
+  // Pass tags
+  pass_t [TagStages:0] tag;
+
+  ldg_lane_tags #(
+      .CFG   (CFG),
+      .STAGES(TagStages)
+  ) u_tags (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .pass_i (pass_i),
+      .stage_o(tag)
+  );
+
+  // Fill decode
+  logic fill_hit;
+  logic fill_column;
+  logic fill_table;
+  logic fill_wide;
+  layer_table_t fill_entries;
+  logic [COL_ADDR_W-1:0] fill_address;
+
+  assign fill_hit     = fill_i.valid && fill_i.lane == lane_id_i;
+  assign fill_column  = fill_hit && fill_i.row < ROW_W'(TABLE_ROW);
+  assign fill_table   = fill_hit && fill_i.row == ROW_W'(TABLE_ROW);
+  assign fill_wide    = wide_bundle(job_i[fill_i.slot].layers);
+  assign fill_entries = layer_table_t'(fill_i.data);
+  assign fill_address = column_address(fill_i.quarter, fill_i.row[LAYER_W-1:0]);
+
+  // Quarter metadata
+  quarter_meta_t [NUM_QUARTERS-1:0] meta_q;
+  quarter_meta_t fill_meta;
+
+  always_comb begin
+    fill_meta.bundle     = fill_i.bundle;
+    fill_meta.slot       = fill_i.slot;
+    fill_meta.bundle_exp = fill_i.bundle_exp;
+    fill_meta.norm_shift = fill_i.norm_shift;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_hit) begin
+      meta_q[fill_i.quarter] <= fill_meta;
+      if (fill_wide) begin
+        meta_q[fill_i.quarter+QUARTER_W'(1)] <= fill_meta;
+      end
+    end
+  end
+
+  // Column store
+  column_t column_read;
+
+  ldg_ram_1r1w #(
+      .WIDTH(COLUMN_W),
+      .DEPTH(STORE_COLS)
+  ) u_column_store (
+      .clk_i    (clk_i),
+      .rd_en_i  (tag[0].kind inside {PASS_PRE, PASS_ITER}),
+      .rd_addr_i(column_address(tag[0].quarter, tag[0].layer)),
+      .rd_data_o(column_read),
+      .wr_en_i  (fill_column),
+      .wr_addr_i(fill_address),
+      .wr_data_i(fill_i.data)
+  );
+
+  // Rx queue
+  column_t rx_head;
+
+  ldg_lane_rx_queue #(
+      .CFG(CFG)
+  ) u_rx_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (rx_push_i),
+      .push_data_i(rx_data_i),
+      .pop_i      (tag[0].kind == PASS_ITER && tag[0].first),
+      .head_o     (rx_head)
+  );
+
+  // Loop entry and the first pass of an RE
+  res_vec_t loop_start_q;
+  res_vec_t loop_end_q;
+  res_vec_t vector_start;
+  logic start_first;
+  logic start_downlink;
+
+  assign start_first    = tag[StageOperand].kind == PASS_ITER && tag[StageOperand].first;
+  assign start_downlink = job_i[tag[StageOperand].slot].mode == MODE_DOWNLINK;
+
+  always_ff @(posedge clk_i) begin
+    loop_start_q <= loop_end_q;
+  end
+
+  always_comb begin
+    for (int unsigned a = 0; a < MAX_ANT; a++) begin
+      vector_start[a] = loop_start_q[a];
+      if (start_first) begin
+        if (start_downlink) begin
+          vector_start[a] = '0;
+        end else begin
+          vector_start[a].i = RES_W'(rx_head[a].i);
+          vector_start[a].q = RES_W'(rx_head[a].q);
+        end
+      end
+      if (a >= NumAnt) begin
+        vector_start[a] = '0;
+      end
+    end
+  end
+
+  // Column and residual travel with the pass
+  column_t  column_delta;
+  res_vec_t vector_delta;
+
+  ldg_lane_delay #(
+      .data_t(column_t),
+      .DEPTH (StageDelta - StageOperand)
+  ) u_column_delay (
+      .clk_i (clk_i),
+      .data_i(column_read),
+      .data_o(column_delta)
+  );
+
+  ldg_lane_delay #(
+      .data_t(res_vec_t),
+      .DEPTH (StageDelta - StageOperand)
+  ) u_vector_delay (
+      .clk_i (clk_i),
+      .data_i(vector_start),
+      .data_o(vector_delta)
+  );
+
+  // Inner product
+  logic  dot_valid;
+  tree_t sum_i;
+  tree_t sum_q;
+
+  ldg_lane_dot #(
+      .CFG(CFG)
+  ) u_dot (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (tag[StageOperand].kind inside {PASS_PRE, PASS_ITER, PASS_NORM}),
+      .kind_i  (tag[StageOperand].kind),
+      .column_i(column_read),
+      .vector_i(vector_start),
+      .valid_o (dot_valid),
+      .sum_i_o (sum_i),
+      .sum_q_o (sum_q)
+  );
+
+  // Layer tables, one per quarter
+  // A pass reads everything it needs from its quarter as it enters the loop, so the quarter
+  // can be refilled from the cycle after the last pass of its last RE.
+  layer_entry_t [STORE_COLS-1:0] table_q;
+  logic [COL_ADDR_W-1:0] entry_address;
+  update_entry_t entry_start;
+  update_entry_t entry_tree;
+
+  assign entry_address = column_address(tag[0].quarter, tag[0].layer);
+
+  always_comb begin
+    entry_start.d_mant     = table_q[entry_address].d_mant;
+    entry_start.d_shift    = table_q[entry_address].d_shift;
+    entry_start.gain       = table_q[entry_address].gain;
+    entry_start.box_radius = table_q[entry_address].box_radius;
+    entry_start.s_shift    = table_q[entry_address].s_shift;
+  end
+
+  ldg_lane_delay #(
+      .data_t(update_entry_t),
+      .DEPTH (StageTree)
+  ) u_entry_delay (
+      .clk_i (clk_i),
+      .data_i(entry_start),
+      .data_o(entry_tree)
+  );
+
+  // Layer symbols of the downlink contexts
+  layer_vec_t symbols;
+
+  ldg_ram_1r1w #(
+      .WIDTH(LayerVecW),
+      .DEPTH(NUM_CTX)
+  ) u_symbol_store (
+      .clk_i    (clk_i),
+      .rd_en_i  (tag[StageSymbol].kind == PASS_ITER),
+      .rd_addr_i(tag[StageSymbol].ctx),
+      .rd_data_o(symbols),
+      .wr_en_i  (start_first && start_downlink),
+      .wr_addr_i(tag[StageOperand].ctx),
+      .wr_data_i(rx_head[MAX_LAYERS-1:0])
+  );
+
+  // z (or v) store, one row of all layers per context
+  layer_vec_t z_row;
+  layer_vec_t z_row_delta;
+  layer_vec_t z_row_new;
+  logic update_valid;
+  cplx_t z_new;
+  logic signed [SAMPLE_W:0] delta_i;
+  logic signed [SAMPLE_W:0] delta_q;
+
+  ldg_ram_1r1w #(
+      .WIDTH(LayerVecW),
+      .DEPTH(NUM_CTX)
+  ) u_z_store (
+      .clk_i    (clk_i),
+      .rd_en_i  (tag[StageZRead].kind inside {PASS_ITER, PASS_EMIT}),
+      .rd_addr_i(tag[StageZRead].ctx),
+      .rd_data_o(z_row),
+      .wr_en_i  (update_valid),
+      .wr_addr_i(tag[StageDelta].ctx),
+      .wr_data_i(z_row_new)
+  );
+
+  ldg_lane_delay #(
+      .data_t(layer_vec_t),
+      .DEPTH (StageDelta - StageZRow)
+  ) u_z_delay (
+      .clk_i (clk_i),
+      .data_i(z_row),
+      .data_o(z_row_delta)
+  );
+
+  always_comb begin
+    z_row_new = z_row_delta;
+    if (update_valid) begin
+      z_row_new[tag[StageDelta].layer] = z_new;
+    end
+  end
+
+  // Coordinate update
+  ldg_lane_update #(
+      .CFG(CFG)
+  ) u_update (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .job_i      (job_i),
+      .kind_i     (tag[StageTree].kind),
+      .slot_i     (tag[StageTree].slot),
+      .layer_i    (tag[StageTree].layer),
+      .iteration_i(tag[StageTree].iteration),
+      .sum_i_i    (sum_i),
+      .sum_q_i    (sum_q),
+      .d_mant_i   (entry_tree.d_mant),
+      .d_shift_i  (entry_tree.d_shift),
+      .gain_i     (entry_tree.gain),
+      .radius_i   (entry_tree.box_radius),
+      .s_shift_i  (entry_tree.s_shift),
+      .symbols_i  (symbols),
+      .z_row_i    (z_row),
+      .valid_o    (update_valid),
+      .z_o        (z_new),
+      .delta_i_o  (delta_i),
+      .delta_q_o  (delta_q)
+  );
+
+  // Residual update
+  res_vec_t vector_end;
+
+  ldg_lane_resid #(
+      .CFG(CFG)
+  ) u_resid (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (update_valid),
+      .downlink_i(job_i[tag[StageDelta].slot].mode == MODE_DOWNLINK),
+      .column_i  (column_delta),
+      .delta_i_i (delta_i),
+      .delta_q_i (delta_q),
+      .vector_i  (vector_delta),
+      .vector_o  (vector_end)
+  );
+
+  always_ff @(posedge clk_i) begin
+    loop_end_q <= vector_end;
+  end
+
+  // Preprocessing post-path
+  exp_t [NUM_QUARTERS-1:0] quarter_exp;
+  logic [NUM_QUARTERS-1:0][NSHIFT_W-1:0] quarter_shift;
+  logic isqrt_valid;
+  isqrt_t isqrt_new;
+  logic entry_valid;
+  logic [COL_ADDR_W-1:0] entry_index;
+  layer_entry_t entry_new;
+  logic pre_done;
+  logic [QUARTER_W-1:0] pre_quarter;
+  logic [SSHIFT_W-1:0] pre_s_shift;
+  logic [LAYER_CNT_W-1:0] pre_zero_count;
+  logic [NUM_QUARTERS-1:0] post_busy;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUARTERS; q++) begin
+      quarter_exp[q]   = meta_q[q].bundle_exp;
+      quarter_shift[q] = meta_q[q].norm_shift;
+    end
+  end
+
+  ldg_lane_post #(
+      .CFG(CFG)
+  ) u_post (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_i          (job_i),
+      .bundle_exp_i   (quarter_exp),
+      .norm_shift_i   (quarter_shift),
+      .early_slot_i   (tag[StageSymbol].slot),
+      .early_quarter_i(tag[StageSymbol].quarter),
+      .kind_i         (tag[StageTree].kind),
+      .last_i         (tag[StageTree].last),
+      .slot_i         (tag[StageTree].slot),
+      .quarter_i      (tag[StageTree].quarter),
+      .layer_i        (tag[StageTree].layer),
+      .sum_i          (sum_i),
+      .isqrt_valid_o  (isqrt_valid),
+      .isqrt_zero_o   (isqrt_new.zero),
+      .isqrt_mant_o   (isqrt_new.mant),
+      .isqrt_exp_o    (isqrt_new.exp),
+      .entry_valid_o  (entry_valid),
+      .entry_index_o  (entry_index),
+      .entry_o        (entry_new),
+      .done_o         (pre_done),
+      .done_quarter_o (pre_quarter),
+      .s_shift_o      (pre_s_shift),
+      .zero_count_o   (pre_zero_count),
+      .busy_o         (post_busy)
+  );
+
+  // Inverse square root per downlink context
+  isqrt_t [NUM_CTX-1:0] isqrt_q;
+
+  always_ff @(posedge clk_i) begin
+    if (isqrt_valid) begin
+      isqrt_q[tag[StageDelta].ctx] <= isqrt_new;
+    end
+  end
+
+  // Layer-table writes: fill rows, post-path entries, then the bundle's s_shift
+  logic [LAYER_CNT_W-1:0] pre_layers;
+
+  assign pre_layers = job_i[meta_q[pre_quarter].slot].layers;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < STORE_COLS; e++) begin
+      if (fill_table) begin
+        if (QUARTER_W'(e / QUARTER_COLS) == fill_i.quarter) begin
+          table_q[e] <= fill_entries[e%QUARTER_COLS];
+        end else if (fill_wide && QUARTER_W'(e / QUARTER_COLS) == fill_i.quarter + QUARTER_W'(1)) begin
+          table_q[e] <= fill_entries[QUARTER_COLS+e%QUARTER_COLS];
+        end
+      end
+      if (entry_valid && COL_ADDR_W'(e) == entry_index) begin
+        table_q[e] <= entry_new;
+      end
+      if (pre_done) begin
+        if (QUARTER_W'(e / QUARTER_COLS) == pre_quarter
+            && LAYER_CNT_W'(e % QUARTER_COLS) < pre_layers) begin
+          table_q[e].s_shift <= pre_s_shift;
+        end else if (QUARTER_W'(e / QUARTER_COLS) == pre_quarter + QUARTER_W'(1)
+            && LAYER_CNT_W'(QUARTER_COLS + e % QUARTER_COLS) < pre_layers) begin
+          table_q[e].s_shift <= pre_s_shift;
+        end
+      end
+    end
+  end
+
+  // Table write-back of a preprocessed bundle, one outstanding
+  logic table_pending_q;
+  logic [QUARTER_W-1:0] table_quarter_q;
+  logic [LAYER_CNT_W-1:0] table_zero_q;
+  logic [LAYER_CNT_W-1:0] table_layers;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_pending_q <= 1'b0;
+      table_quarter_q <= '0;
+      table_zero_q    <= '0;
+    end else if (pre_done) begin
+      table_pending_q <= 1'b1;
+      table_quarter_q <= pre_quarter;
+      table_zero_q    <= pre_zero_count;
+    end else if (table_wr_ready_i) begin
+      table_pending_q <= 1'b0;
+    end
+  end
+
+  assign table_layers = job_i[meta_q[table_quarter_q].slot].layers;
+
+  always_comb begin
+    table_wr_o.bundle       = meta_q[table_quarter_q].bundle;
+    table_wr_o.slot         = meta_q[table_quarter_q].slot;
+    table_wr_o.zero_columns = 16'(table_zero_q);
+    for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
+      table_wr_o.table_row[u] = '0;
+      if (LAYER_CNT_W'(u) < table_layers) begin
+        table_wr_o.table_row[u] = table_q[column_address(table_quarter_q, LAYER_W'(u))];
+      end
+    end
+  end
+
+  assign table_wr_valid_o = table_pending_q;
+
+  // Demapper parameters of an uplink result, taken as the emitting pass enters the loop
+  logic emit_start;
+  logic emit_done;
+  logic [LAYER_CNT_W-1:0] start_layers;
+  demap_vec_t demap_start;
+  demap_vec_t demap_head;
+  logic demap_valid;
+  logic [COL_ADDR_W-1:0] demap_address;
+
+  assign emit_start = tag[0].emit && tag[0].kind inside {PASS_ITER, PASS_NORM, PASS_EMIT};
+  assign emit_done    = tag[StageDelta].emit
+                     && tag[StageDelta].kind inside {PASS_ITER, PASS_NORM, PASS_EMIT};
+  assign start_layers = job_i[tag[0].slot].layers;
+
+  always_comb begin
+    demap_start = '0;
+    for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
+      demap_address = column_address(tag[0].quarter, LAYER_W'(u));
+      if (LAYER_CNT_W'(u) < start_layers && job_i[tag[0].slot].mode != MODE_DOWNLINK) begin
+        demap_start[u].w_exp    = table_q[demap_address].w_exp;
+        demap_start[u].w_mant   = table_q[demap_address].w_mant;
+        demap_start[u].rho_exp  = table_q[demap_address].rho_exp;
+        demap_start[u].rho_mant = table_q[demap_address].rho_mant;
+        demap_start[u].zero     = table_q[demap_address].zero;
+      end
+    end
+  end
+
+  ldg_lane_fifo #(
+      .data_t(demap_vec_t),
+      .DEPTH (CFG.result_fifo_depth)
+  ) u_demap_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (emit_start),
+      .push_data_i(demap_start),
+      .valid_o    (demap_valid),
+      .ready_i    (result_valid_o && result_ready_i),
+      .data_o     (demap_head)
+  );
+
+  // Result of the pass with emit set, completed at the end of the update
+  logic [SLOT_W-1:0] result_slot;
+  logic [CTX_W-1:0] result_ctx;
+  logic [LAYER_CNT_W-1:0] result_layers;
+  up_payload_t up_payload;
+  down_payload_t down_payload;
+  result_t result_new;
+  result_t result_head;
+  up_payload_t demap_payload;
+
+  assign result_slot   = tag[StageDelta].slot;
+  assign result_ctx    = tag[StageDelta].ctx;
+  assign result_layers = job_i[result_slot].layers;
+
+  always_comb begin
+    up_payload = '0;
+    for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
+      if (LAYER_CNT_W'(u) < result_layers) begin
+        up_payload.z[u] = z_row_new[u];
+      end
+    end
+
+    down_payload.t = vector_delta;
+    if (tag[StageDelta].kind == PASS_NORM) begin
+      down_payload.isqrt_mant = isqrt_new.mant;
+      down_payload.isqrt_exp  = isqrt_new.exp;
+      down_payload.zero       = isqrt_new.zero;
+    end else begin
+      down_payload.isqrt_mant = isqrt_q[result_ctx].mant;
+      down_payload.isqrt_exp  = isqrt_q[result_ctx].exp;
+      down_payload.zero       = isqrt_q[result_ctx].zero;
+    end
+
+    result_new.seq  = tag[StageDelta].seq;
+    result_new.slot = result_slot;
+    if (job_i[result_slot].mode == MODE_DOWNLINK) begin
+      result_new.payload = PAYLOAD_W'(down_payload);
+    end else begin
+      result_new.payload = PAYLOAD_W'(up_payload);
+    end
+  end
+
+  ldg_lane_fifo #(
+      .data_t(result_t),
+      .DEPTH (CFG.result_fifo_depth)
+  ) u_result_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (emit_done),
+      .push_data_i(result_new),
+      .valid_o    (result_valid_o),
+      .ready_i    (result_ready_i),
+      .data_o     (result_head)
+  );
+
+  // Downlink results carry zero demapper parameters, so the two parts merge by OR
+  always_comb begin
+    demap_payload       = '0;
+    demap_payload.demap = demap_head;
+    result_o            = result_head;
+    result_o.payload    = result_head.payload | PAYLOAD_W'(demap_payload);
+  end
+
+`ifndef SYNTHESIS
+  // Quarters read by passes entering the loop, preprocessing in flight or the pending write-back
+  logic [NUM_QUARTERS-1:0] quarter_in_use;
+  logic [NUM_QUARTERS-1:0] fill_target;
+
+  always_comb begin
+    quarter_in_use = post_busy;
+    if (table_pending_q) begin
+      quarter_in_use[table_quarter_q] = 1'b1;
+    end
+    for (int unsigned k = 0; k <= TagStages; k++) begin
+      if (tag[k].kind == PASS_PRE || (k == 0 && tag[k].kind inside {PASS_ITER, PASS_EMIT})) begin
+        quarter_in_use[tag[k].quarter] = 1'b1;
+        if (wide_bundle(job_i[tag[k].slot].layers)) begin
+          quarter_in_use[tag[k].quarter+QUARTER_W'(1)] = 1'b1;
+        end
+      end
+    end
+    fill_target = '0;
+    if (fill_hit) begin
+      if (fill_column) begin
+        fill_target[fill_address[COL_ADDR_W-1-:QUARTER_W]] = 1'b1;
+      end else begin
+        fill_target[fill_i.quarter] = 1'b1;
+        if (fill_wide) begin
+          fill_target[fill_i.quarter+QUARTER_W'(1)] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Quarters between the first and the last row of their fill
+  logic [NUM_QUARTERS-1:0] filling_q;
+  logic [NUM_QUARTERS-1:0] fill_quarters;
+  logic [QUARTER_W-1:0] pass_quarter;
+
+  always_comb begin
+    fill_quarters = '0;
+    fill_quarters[fill_i.quarter] = 1'b1;
+    if (fill_wide) begin
+      fill_quarters[fill_i.quarter+QUARTER_W'(1)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filling_q <= '0;
+    end else if (fill_hit) begin
+      if (fill_i.last) begin
+        filling_q <= filling_q & ~fill_quarters;
+      end else begin
+        filling_q <= filling_q | fill_quarters;
+      end
+    end
+  end
+
+  assign pass_quarter = QUARTER_W'(column_address(pass_i.quarter, pass_i.layer) >> 3);
+
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_i.kind inside {PASS_PRE, PASS_ITER} |-> !filling_q[pass_quarter])
+  else $error("ldg_lane: pass reads a quarter before the last row of its fill");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {pass_i.kind, rx_push_i, fill_i.valid, table_wr_ready_i, result_ready_i}
+  ))
+  else $error("ldg_lane: control input unknown");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_i.kind != PASS_NONE |-> job_i[pass_i.slot].valid)
+  else $error("ldg_lane: pass for a job slot that holds no job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_i.kind inside {PASS_PRE, PASS_ITER} |->
+      32'(pass_i.layer) < 32'(job_i[pass_i.slot].layers))
+  else $error("ldg_lane: pass for a layer beyond the job's layer count");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_i.kind inside {PASS_PRE, PASS_ITER} && wide_bundle(
+      job_i[pass_i.slot].layers
+  ) |-> !pass_i.quarter[0])
+  else $error("ldg_lane: bundle of more than eight layers at an odd base quarter");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_hit |-> fill_i.row <= ROW_W'(TABLE_ROW))
+  else $error("ldg_lane: fill row beyond the layer-table row");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_hit && !fill_table && fill_wide |-> !fill_i.quarter[0])
+  else $error("ldg_lane: wide fill at an odd base quarter");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fill_target & quarter_in_use) == '0)
+  else $error("ldg_lane: fill writes a quarter that a pass in flight still reads");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_i.kind == PASS_PRE |-> !table_pending_q)
+  else $error("ldg_lane: preprocessing pass while a table write-back is outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pre_done |-> !table_pending_q)
+  else $error("ldg_lane: second table write-back while one is outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_wr_valid_o && !table_wr_ready_i |=> table_wr_valid_o && $stable(
+      table_wr_o
+  ))
+  else $error("ldg_lane: table write-back changed while waiting for ready");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dot_valid == (tag[StageTree].kind inside {PASS_PRE, PASS_ITER, PASS_NORM}))
+  else $error("ldg_lane: inner product out of step with its pass");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid == (tag[StageDelta].kind == PASS_ITER))
+  else $error("ldg_lane: coordinate update out of step with its pass");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      isqrt_valid == (tag[StageDelta].kind == PASS_NORM))
+  else $error("ldg_lane: inverse square root out of step with its norm pass");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_done |-> !$isunknown(result_new))
+  else $error("ldg_lane: unknown bits in a result");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |-> demap_valid)
+  else $error("ldg_lane: result without its demapper parameters");
+`endif
+
+endmodule

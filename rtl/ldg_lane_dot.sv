@@ -1,0 +1,171 @@
+// Inner-product unit of the lane, shared by the three arithmetic pass kinds.
+// Operand muxes pick (h, x) per cycle: (h_u, h_u) for preprocessing, (h_u, r or t) for an
+// iteration and (t >> 5, t) for the downlink norm. Each antenna forms conj(h) x with four real
+// multipliers and drops PROD_DROP bits, and a balanced tree adds the terms, two levels per stage.
+module ldg_lane_dot
+  import ldg_pkg::*;
+#(
+    parameter ldg_cfg_t CFG = LDG_CFG_DEFAULT
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  logic     valid_i,
+    input  pass_e    kind_i,
+    input  column_t  column_i,
+    input  res_vec_t vector_i,
+    output logic     valid_o,
+    output tree_t    sum_i_o,
+    output tree_t    sum_q_o
+);
+
+  localparam int unsigned NumAnt = CFG.max_antennas;
+  localparam int unsigned NormDrop = 5;  // t_hi = floor_shift(t, 5)
+  localparam int unsigned ProdW = SAMPLE_W + RES_W;
+  localparam int unsigned TermW = ProdW + 1 - PROD_DROP;
+  localparam int unsigned Latency = 6;
+
+  if (NumAnt > MAX_ANT || NumAnt < 1) begin : gen_antenna_check
+    $error("ldg_lane_dot: max_antennas out of range");
+  end
+
+  typedef logic signed [ProdW-1:0] prod_t;
+  typedef logic signed [ProdW:0] pair_t;
+  typedef logic signed [TermW-1:0] term_t;
+
+  // Operand select
+  column_t  op_h;
+  res_vec_t op_x;
+
+  always_comb begin
+    for (int unsigned a = 0; a < MAX_ANT; a++) begin
+      op_h[a] = column_i[a];
+      op_x[a] = vector_i[a];
+      if (kind_i == PASS_PRE) begin
+        op_x[a].i = RES_W'(column_i[a].i);
+        op_x[a].q = RES_W'(column_i[a].q);
+      end else if (kind_i == PASS_NORM) begin
+        op_h[a].i = SAMPLE_W'(vector_i[a].i >>> NormDrop);
+        op_h[a].q = SAMPLE_W'(vector_i[a].q >>> NormDrop);
+      end
+      if (a >= NumAnt) begin
+        op_h[a] = '0;
+        op_x[a] = '0;
+      end
+    end
+  end
+
+  column_t  op_h_q;
+  res_vec_t op_x_q;
+
+  always_ff @(posedge clk_i) begin
+    op_h_q <= op_h;
+    op_x_q <= op_x;
+  end
+
+  // Real products
+  prod_t [MAX_ANT-1:0] prod_ii_q;
+  prod_t [MAX_ANT-1:0] prod_qq_q;
+  prod_t [MAX_ANT-1:0] prod_iq_q;
+  prod_t [MAX_ANT-1:0] prod_qi_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned a = 0; a < MAX_ANT; a++) begin
+      prod_ii_q[a] <= prod_t'(op_h_q[a].i) * prod_t'(op_x_q[a].i);
+      prod_qq_q[a] <= prod_t'(op_h_q[a].q) * prod_t'(op_x_q[a].q);
+      prod_iq_q[a] <= prod_t'(op_h_q[a].i) * prod_t'(op_x_q[a].q);
+      prod_qi_q[a] <= prod_t'(op_h_q[a].q) * prod_t'(op_x_q[a].i);
+    end
+  end
+
+  // Complex combine and product drop
+  term_t [MAX_ANT-1:0] term_i_q;
+  term_t [MAX_ANT-1:0] term_q_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned a = 0; a < MAX_ANT; a++) begin
+      term_i_q[a] <= term_t'((pair_t'(prod_ii_q[a]) + pair_t'(prod_qq_q[a])) >>> PROD_DROP);
+      term_q_q[a] <= term_t'((pair_t'(prod_iq_q[a]) - pair_t'(prod_qi_q[a])) >>> PROD_DROP);
+    end
+  end
+
+  // Tree levels 1 and 2
+  tree_t [MAX_ANT/2-1:0] level1_i;
+  tree_t [MAX_ANT/2-1:0] level1_q;
+  tree_t [MAX_ANT/4-1:0] level2_i_q;
+  tree_t [MAX_ANT/4-1:0] level2_q_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < MAX_ANT / 2; k++) begin
+      level1_i[k] = tree_t'(term_i_q[2*k]) + tree_t'(term_i_q[2*k+1]);
+      level1_q[k] = tree_t'(term_q_q[2*k]) + tree_t'(term_q_q[2*k+1]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < MAX_ANT / 4; k++) begin
+      level2_i_q[k] <= level1_i[2*k] + level1_i[2*k+1];
+      level2_q_q[k] <= level1_q[2*k] + level1_q[2*k+1];
+    end
+  end
+
+  // Tree levels 3 and 4
+  tree_t [ MAX_ANT/8-1:0] level3_i;
+  tree_t [ MAX_ANT/8-1:0] level3_q;
+  tree_t [MAX_ANT/16-1:0] level4_i_q;
+  tree_t [MAX_ANT/16-1:0] level4_q_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < MAX_ANT / 8; k++) begin
+      level3_i[k] = level2_i_q[2*k] + level2_i_q[2*k+1];
+      level3_q[k] = level2_q_q[2*k] + level2_q_q[2*k+1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < MAX_ANT / 16; k++) begin
+      level4_i_q[k] <= level3_i[2*k] + level3_i[2*k+1];
+      level4_q_q[k] <= level3_q[2*k] + level3_q[2*k+1];
+    end
+  end
+
+  // Tree levels 5 and 6
+  tree_t [1:0] level5_i;
+  tree_t [1:0] level5_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      level5_i[k] = level4_i_q[2*k] + level4_i_q[2*k+1];
+      level5_q[k] = level4_q_q[2*k] + level4_q_q[2*k+1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_i_o <= level5_i[0] + level5_i[1];
+    sum_q_o <= level5_q[0] + level5_q[1];
+  end
+
+  // Valid pipeline
+  logic [Latency-1:0] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Latency-2:0], valid_i};
+    end
+  end
+
+  assign valid_o = valid_q[Latency-1];
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(valid_i))
+  else $error("ldg_lane_dot: valid_i unknown");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !$isunknown(
+      {sum_i_o, sum_q_o}
+  ))
+  else $error("ldg_lane_dot: unknown tree result");
+`endif
+
+endmodule

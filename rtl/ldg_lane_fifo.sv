@@ -1,0 +1,77 @@
+// Small register FIFO with a valid/ready output
+module ldg_lane_fifo #(
+    parameter type         data_t = logic,
+    parameter int unsigned DEPTH  = 4
+) (
+    input  logic  clk_i,
+    input  logic  rst_ni,
+    input  logic  push_i,
+    input  data_t push_data_i,
+    output logic  valid_o,
+    input  logic  ready_i,
+    output data_t data_o
+);
+
+  localparam int unsigned PtrW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned CountW = $clog2(DEPTH + 1);
+
+  if (DEPTH < 1) begin : gen_depth_check
+    $error("ldg_lane_fifo: DEPTH must be at least 1");
+  end
+
+  data_t [DEPTH-1:0] entry_q;
+  logic [PtrW-1:0] write_ptr_q;
+  logic [PtrW-1:0] read_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic pop;
+
+  function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] ptr);
+    return (32'(ptr) == DEPTH - 1) ? '0 : ptr + PtrW'(1);
+  endfunction
+
+  assign valid_o = count_q != '0;
+  assign pop     = valid_o && ready_i;
+  assign data_o  = entry_q[read_ptr_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      count_q     <= '0;
+    end else begin
+      if (push_i) begin
+        write_ptr_q <= next_ptr(write_ptr_q);
+      end
+      if (pop) begin
+        read_ptr_q <= next_ptr(read_ptr_q);
+      end
+      if (push_i && !pop) begin
+        count_q <= count_q + CountW'(1);
+      end else if (pop && !push_i) begin
+        count_q <= count_q - CountW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      entry_q[write_ptr_q] <= push_data_i;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({push_i, ready_i}))
+  else $error("ldg_lane_fifo: push or ready unknown");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> 32'(count_q) < DEPTH)
+  else $error("ldg_lane_fifo: push into a full FIFO (overflow)");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o && !ready_i |=> valid_o && $stable(
+      data_o
+  ))
+  else $error("ldg_lane_fifo: output changed while waiting for ready");
+`endif
+
+endmodule

@@ -1,0 +1,49 @@
+# Lane testbench
+
+The testbench drives one `ldg_lane` the way the dispatcher and the channel buffer do. A small
+sequencer model owns the 16 contexts and issues one pass per cycle for the context that owns the
+phase, admits the rx queue head into a free context once its quarter is ready, runs preprocessing
+passes in free phases, and keeps result-FIFO credits, falling back to `PASS_EMIT` when it has none.
+A fill model streams bundle rows on the fill bus with random gaps and with rows addressed to other
+lanes. Every result is checked bit for bit against `ldg_arith_pkg` by sequence number, and every
+layer-table write-back against the model's preprocessing.
+
+The model checks the residual invariant (r = y_a - H z, or t = H v, within n_pass / 2 + 1 LSBs)
+after every pass of its own. On the lane side the invariant is checked through the final z (or t),
+and box results are checked against the box radius.
+
+Stimulus is generated in SystemVerilog from a named seed per test (the test name hashed). Channels
+are Rayleigh-like columns built from sums of uniforms, received vectors are H x plus noise for
+random QAM symbols, aligned by the model's ingress rule.
+
+## Running
+
+`make test-lane` builds the testbench into `build/lane_dv/` and runs every test in its own
+simulation from random initial state. One test runs with `+test=NAME` and all of them in one
+simulation with `+test=all`. `+trace` prints every pass and fill row.
+
+## Tests
+
+| test | what it covers |
+| --- | --- |
+| model_sanity | model only: detected symbols against the sent ones at 30 dB (MMSE and box), box radius equal to alpha in symbol units, H^H t along s on the downlink |
+| layers_1 | one layer, three iterations and one iteration, single-pass REs |
+| layers_16 | sixteen layers in a quarter pair |
+| antennas_16, antennas_32, antennas_64 | each antenna count |
+| iterations | eight jobs with 1 to 8 iterations, slots reused as jobs retire |
+| full_load | all 16 contexts busy with a pass in every cycle for at least 384 cycles |
+| bundles_two, bundles_four | contexts from two bundles (12 layers) and four bundles (5 layers) at once |
+| fill_while_read | 24 bundles through the four quarters, fills with gaps while other quarters are read |
+| recip_corners | constructed columns whose norms sit at exact powers of two and at the top reciprocal table entry |
+| zero_columns | zero columns and columns whose norm rounds to zero |
+| full_scale | full-scale line-of-sight columns, a weak column and full-scale received components |
+| backpressure | result FIFO out of credit most of the time, so most results leave through `PASS_EMIT` |
+| two_jobs | four random MMSE jobs through both job slots |
+| random_a .. random_d | random jobs, backpressure and fill gaps on fixed seeds |
+| box, box_zero_column, box_recip_corners | uplink box mode |
+| downlink | downlink precoding with the norm pass |
+| mixed_modes | MMSE, downlink and box jobs back to back |
+| refill_after_emit | a quarter refilled in the cycle after its last user's emit pass |
+| idle_fields | random field values on `PASS_NONE` commands |
+
+Every other test refills a quarter no earlier than 16 cycles after its last user's emit pass.
