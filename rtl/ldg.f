@@ -26,3 +26,9 @@ rtl/ldg_lane_update.sv
 rtl/ldg_lane_resid.sv
 rtl/ldg_lane_post.sv
 rtl/ldg_lane.sv
+rtl/ldg_ctx_seq.sv
+rtl/ldg_dispatch_admit.sv
+rtl/ldg_dispatch_fillq.sv
+rtl/ldg_dispatch_quarters.sv
+rtl/ldg_dispatch.sv
+rtl/ldg_reorder.sv

@@ -1,0 +1,6 @@
+rtl/ldg_pkg.sv
+rtl/ldg_ram_1r1w.sv
+rtl/ldg_reorder.sv
+dv/reorder/tb_ldg_reorder.sv
+--top tb_ldg_reorder
+--timescale 1ns/1ps

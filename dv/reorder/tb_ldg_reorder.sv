@@ -1,0 +1,349 @@
+// Reorder buffer testbench: results out of order on every lane port, random backpressure
+
+// The models keep whole records and index their arrays with int.
+// verilator lint_off UNUSEDSIGNAL
+
+module tb_ldg_reorder;
+  import ldg_pkg::*;
+
+`ifdef TB_SMALL
+  localparam ldg_cfg_t CFG = LDG_CFG_FORMAL;
+  localparam string Name = "reorder-small";
+`else
+  localparam ldg_cfg_t CFG = LDG_CFG_DEFAULT;
+  localparam string Name = "reorder";
+`endif
+
+  localparam int NumLanes = CFG.num_lanes;
+  localparam int Depth = CFG.reorder_depth;
+  localparam int RandomCount = 6000;
+  localparam int WatchdogCycles = 200000;
+  localparam logic [63:0] RandomSeed = 64'h0bde_7a11_3c5e_9001;
+  localparam logic [63:0] BurstSeed = 64'h0bde_7a11_3c5e_9002;
+
+  logic clk;
+  logic rst_n;
+  result_t result[NumLanes];
+  logic result_valid[NumLanes];
+  logic result_ready[NumLanes];
+  reorder_meta_t meta;
+  logic meta_valid;
+  release_t rel;
+  logic rel_valid;
+  logic rel_ready;
+  logic credit;
+
+  ldg_reorder #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .res_i       (result),
+      .res_valid_i (result_valid),
+      .res_ready_o (result_ready),
+      .meta_i      (meta),
+      .meta_valid_i(meta_valid),
+      .rel_o       (rel),
+      .rel_valid_o (rel_valid),
+      .rel_ready_i (rel_ready),
+      .credit_o    (credit)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Handshakes as sampled at the rising edge
+  logic hs_rel;
+  release_t rel_seen;
+  logic hs_res[NumLanes];
+  int writes_seen;
+
+  int writes_now;
+
+  always_comb begin
+    writes_now = 0;
+    for (int l = 0; l < NumLanes; l++) writes_now += int'(result_valid[l] && result_ready[l]);
+  end
+
+  always_ff @(posedge clk) begin
+    hs_rel <= rel_valid && rel_ready;
+    rel_seen <= rel;
+    writes_seen <= writes_now;
+    for (int l = 0; l < NumLanes; l++) hs_res[l] <= result_valid[l] && result_ready[l];
+  end
+
+  // Fixed-seed generator
+  logic [63:0] rng_state;
+
+  function automatic int unsigned next_random();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[40:9];
+  endfunction
+
+  function automatic int pick(int low, int high);
+    return low + int'(next_random() % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'(next_random() % 100) < percent;
+  endfunction
+
+  // Model state
+  typedef struct {
+    int seq;
+    int slot;
+    int tag;
+    bit first_of_job;
+    bit last_of_symbol;
+    bit last_of_job;
+    longint due;
+  } entry_t;
+
+  longint cycle;
+  int passed;
+  int failed;
+  int credits;
+  int next_seq;
+  int next_tag;
+  int admitted;
+  int released;
+  int admit_limit;
+  entry_t in_order[$];
+  entry_t pending[$];
+  entry_t lane_queue[NumLanes][$];
+  int admit_percent;
+  int rel_stall_percent;
+  int valid_gap_percent;
+  int max_delay;
+  int double_write_cycles;
+  longint first_release;
+  longint last_release;
+
+  task automatic fail(input string message);
+    failed++;
+    if (failed <= 30) $display("%s: cycle %0d: %s", Name, cycle, message);
+  endtask
+
+  task automatic check(input bit condition, input string message);
+    if (condition) passed++;
+    else fail(message);
+  endtask
+
+  task automatic clear_models();
+    meta = '0;
+    meta_valid = 1'b0;
+    rel_ready = 1'b0;
+    for (int l = 0; l < NumLanes; l++) begin
+      result[l] = '0;
+      result_valid[l] = 1'b0;
+      lane_queue[l].delete();
+    end
+    credits  = Depth;
+    next_seq = 0;
+    admitted = 0;
+    released = 0;
+    in_order.delete();
+    pending.delete();
+    double_write_cycles = 0;
+    first_release = -1;
+    last_release = 0;
+  endtask
+
+  // Admission: one RE per cycle at most, while credits last
+  task automatic admit();
+    meta_valid = 1'b0;
+    if (admitted >= admit_limit || credits == 0 || !chance(admit_percent)) return;
+    begin
+      entry_t entry;
+      entry.seq = next_seq;
+      entry.slot = pick(0, 1);
+      entry.tag = next_tag;
+      entry.first_of_job = chance(5);
+      entry.last_of_symbol = chance(10);
+      entry.last_of_job = chance(5);
+      entry.due = cycle + 2 + longint'(pick(0, max_delay));
+      meta_valid = 1'b1;
+      meta.seq = SEQ_W'(entry.seq);
+      meta.slot = SLOT_W'(entry.slot);
+      meta.first_of_job = entry.first_of_job;
+      meta.last_of_symbol = entry.last_of_symbol;
+      meta.last_of_job = entry.last_of_job;
+      in_order.push_back(entry);
+      pending.push_back(entry);
+      credits--;
+      admitted++;
+      next_tag++;
+      next_seq = (next_seq + 1) % Depth;
+    end
+  endtask
+
+  // A finished RE joins a random lane's result queue
+  task automatic finish();
+    for (int i = pending.size() - 1; i >= 0; i--) begin
+      if (pending[i].due <= cycle) begin
+        lane_queue[pick(0, NumLanes-1)].push_back(pending[i]);
+        pending.delete(i);
+      end
+    end
+  endtask
+
+  task automatic lane_ports();
+    for (int l = 0; l < NumLanes; l++) begin
+      if (hs_res[l]) begin
+        void'(lane_queue[l].pop_front());
+        result_valid[l] = 1'b0;
+      end
+      if (!result_valid[l] && lane_queue[l].size() != 0 && !chance(valid_gap_percent)) begin
+        entry_t entry;
+        entry = lane_queue[l][0];
+        result_valid[l] = 1'b1;
+        result[l] = '0;
+        result[l].seq = SEQ_W'(entry.seq);
+        result[l].slot = SLOT_W'(entry.slot);
+        result[l].payload[31:0] = entry.tag;
+        result[l].payload[PAYLOAD_W-1-:32] = ~entry.tag;
+        result[l].payload[PAYLOAD_W/2+:32] = entry.tag * 32'h9e37_79b9;
+      end
+    end
+  endtask
+
+  task automatic observe_release();
+    if (hs_rel) begin
+      entry_t expected;
+      int tag;
+      if (first_release < 0) first_release = cycle;
+      last_release = cycle;
+      if (in_order.size() == 0) begin
+        fail("release with nothing admitted");
+        return;
+      end
+      expected = in_order.pop_front();
+      tag = int'(rel_seen.payload[31:0]);
+      check(tag == expected.tag, $sformatf("released tag %0d, expected %0d", tag, expected.tag));
+      check(
+          rel_seen.payload[PAYLOAD_W-1-:32] == ~expected.tag &&
+            rel_seen.payload[PAYLOAD_W/2+:32] == expected.tag * 32'h9e37_79b9,
+          "release payload corrupted");
+      check(
+          int'(rel_seen.slot) == expected.slot &&
+            rel_seen.first_of_job == expected.first_of_job &&
+            rel_seen.last_of_symbol == expected.last_of_symbol &&
+            rel_seen.last_of_job == expected.last_of_job,
+          "release metadata wrong");
+      released++;
+    end
+    if (credit) credits++;
+    check(credits <= Depth, "more credits than entries");
+    rel_ready = !chance(rel_stall_percent);
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    if (!rst_n) return;
+    if (writes_seen >= 2) double_write_cycles++;
+    observe_release();
+    finish();
+    lane_ports();
+    admit();
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    clear_models();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic run(input string label, input int count, input int stop_after);
+    longint start;
+    longint last_progress;
+    int last_released;
+    admit_limit = count;
+    start = cycle;
+    last_progress = cycle;
+    last_released = 0;
+    while (released < count) begin
+      step();
+      if (released != last_released) begin
+        last_released = released;
+        last_progress = cycle;
+      end
+      if (cycle - last_progress > 5000) begin
+        fail($sformatf("%s: no release for 5000 cycles, %0d of %0d released", label, released, count
+             ));
+        break;
+      end
+      if (stop_after > 0 && released >= stop_after) begin
+        $display("%s: %s: reset after %0d releases", Name, label, released);
+        return;
+      end
+    end
+    repeat (4) step();
+    check(in_order.size() == 0 && credits == Depth, $sformatf(
+          "%s: %0d entries left, %0d credits", label, in_order.size(), credits));
+    $display("%s: %s: %0d released in %0d cycles, %0d cycles with two writes", Name, label,
+             released, cycle - start, double_write_cycles);
+  endtask
+
+  initial begin
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    next_tag = 0;
+    rst_n = 1'b0;
+    clear_models();
+
+    // Random order, delays and backpressure
+    rng_state = RandomSeed;
+    admit_percent = 70;
+    rel_stall_percent = 30;
+    valid_gap_percent = 20;
+    max_delay = 300;
+    apply_reset();
+    run("random", RandomCount, 0);
+
+    // Reset with entries in flight, then traffic again
+    admit_percent = 90;
+    apply_reset();
+    run("before reset", RandomCount, 700);
+    apply_reset();
+    run("after reset", RandomCount / 2, 0);
+
+    // Full buffer written out of order, then released with no backpressure
+    rng_state = BurstSeed;
+    admit_percent = 100;
+    rel_stall_percent = 100;
+    valid_gap_percent = 0;
+    max_delay = 40;
+    apply_reset();
+    admit_limit = Depth;
+    repeat (Depth + 120) step();
+    check(double_write_cycles > 0, "never two writes in one cycle");
+    rel_stall_percent = 0;
+    run("full buffer", Depth, 0);
+    check(last_release - first_release + 1 <= longint'(Depth) + 2, $sformatf(
+          "full buffer took %0d cycles to release", last_release - first_release + 1));
+
+    $display("%s: %0d passed, %0d failed", Name, passed, failed);
+    if (failed == 0 && passed > 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL");
+      $fatal(1, "%s: test failed", Name);
+    end
+  end
+
+  // Watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("%s: watchdog expired after %0d cycles", Name, WatchdogCycles);
+    $display("FAIL");
+    $fatal(1, "%s: watchdog", Name);
+  end
+
+endmodule

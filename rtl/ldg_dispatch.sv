@@ -1,0 +1,409 @@
+// Dispatcher top. Every lane has a context sequencer and a quarter tracker, and all lanes share
+// one phase counter, so context c of every lane issues in phase c. Admission gives each accepted
+// RE a lane, a quarter, a sequence number and a reorder credit. Fills and bundle closes leave
+// through one ordered queue.
+module ldg_dispatch
+  import ldg_pkg::*;
+#(
+    parameter ldg_cfg_t CFG = LDG_CFG_DEFAULT
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input job_slots_t job_i,
+
+    input  re_t  re_i,
+    input  logic re_valid_i,
+    output logic re_ready_o,
+
+    output pass_t   pass_o   [CFG.num_lanes],
+    output logic    rx_push_o[CFG.num_lanes],
+    output column_t rx_data_o,
+
+    input logic res_pop_i[CFG.num_lanes],
+
+    output fill_req_t fill_req_o,
+    output logic      fill_req_valid_o,
+    input  logic      fill_req_ready_i,
+
+    // The dispatcher watches the fill bus for the end of each fill and ignores its data.
+    // verilator lint_off UNUSEDSIGNAL
+    input fill_t fill_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input  bundle_event_t written_i,
+    input  logic          written_valid_i,
+    output logic          written_ready_o,
+
+    input bundle_event_t ready_i,
+    input logic          ready_valid_i,
+
+    output bundle_event_t close_o,
+    output logic          close_valid_o,
+
+    output reorder_meta_t meta_o,
+    output logic          meta_valid_o,
+
+    input logic credit_i
+);
+
+  localparam int unsigned NumLanes = CFG.num_lanes;
+  localparam int unsigned LaneIdxW = (NumLanes > 1) ? $clog2(NumLanes) : 1;
+  localparam int unsigned PassCntW = $clog2(MAX_LAYERS * MAX_ITER + 2);
+  localparam int unsigned SpareW = $clog2(CFG.num_contexts + CFG.rx_queue_depth + 4) + 1;
+  localparam int unsigned FillqDepth = 4;
+  localparam int unsigned FillqCntW = $clog2(FillqDepth + 1);
+  localparam int unsigned PreCountW = 16;
+
+  // Phase counter shared by all lanes
+  logic [CTX_W-1:0] phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= phase_q + CTX_W'(1);
+    end
+  end
+
+  // Job parameters per slot. A slot counts as loaded two cycles after its valid rises, once
+  // every registered copy of its parameters has settled.
+  logic [NUM_SLOTS-1:0] job_valid_q;
+  logic [NUM_SLOTS-1:0] job_ok_q;
+  logic [NUM_SLOTS-1:0] job_live;
+  logic [NUM_SLOTS-1:0][LAYER_W-1:0] layers_m1_q;
+  logic [NUM_SLOTS-1:0][ITER_W-1:0] iters_m1_q;
+  logic [NUM_SLOTS-1:0] downlink_q;
+  logic [NUM_SLOTS-1:0][PassCntW-1:0] passes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q <= '0;
+      job_ok_q <= '0;
+      layers_m1_q <= '0;
+      iters_m1_q <= '0;
+      downlink_q <= '0;
+      passes_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        job_valid_q[s] <= job_i[s].valid;
+        job_ok_q[s] <= job_valid_q[s] && job_i[s].valid;
+        layers_m1_q[s] <= LAYER_W'(job_i[s].layers - LAYER_CNT_W'(1));
+        iters_m1_q[s] <= ITER_W'(job_i[s].iterations - ITER_CNT_W'(1));
+        downlink_q[s] <= job_i[s].mode == MODE_DOWNLINK;
+        passes_q[s] <= PassCntW'(job_i[s].layers) * PassCntW'(job_i[s].iterations) +
+            PassCntW'(job_i[s].mode == MODE_DOWNLINK);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      job_live[s] = job_i[s].valid;
+    end
+  end
+
+  // Admission and preprocessing allocation
+  logic          [    BUNDLE_W-1:0] query_bundle;
+  logic          [      SLOT_W-1:0] query_slot;
+  logic                             hold              [NumLanes];
+  logic          [   QUARTER_W-1:0] hold_quarter      [NumLanes];
+  logic                             single_idle       [NumLanes];
+  logic          [   QUARTER_W-1:0] single_quarter    [NumLanes];
+  logic                             pair_idle         [NumLanes];
+  logic          [   QUARTER_W-1:0] pair_quarter      [NumLanes];
+  logic                             pre_busy          [NumLanes];
+  logic signed   [      SpareW-1:0] spare             [NumLanes];
+  logic                             queue_full        [NumLanes];
+  logic                             pre_active        [NumLanes];
+  logic          [NUM_QUARTERS-1:0] filled            [NumLanes];
+  logic                             retire_valid      [NumLanes];
+  logic          [   QUARTER_W-1:0] retire_quarter    [NumLanes];
+
+  logic                             commit;
+  logic          [      LANE_W-1:0] commit_lane;
+  logic          [   QUARTER_W-1:0] commit_quarter;
+  logic                             commit_alloc;
+  logic                             commit_pair;
+  logic          [       SEQ_W-1:0] commit_seq;
+  logic          [      SLOT_W-1:0] commit_slot;
+  logic          [    BUNDLE_W-1:0] commit_bundle;
+
+  logic                             pre_alloc;
+  logic          [      LANE_W-1:0] pre_lane;
+  logic          [   QUARTER_W-1:0] pre_quarter;
+  logic                             pre_pair;
+  bundle_event_t                    pre_event;
+
+  logic          [   FillqCntW-1:0] fillq_count;
+  logic                             fillq_push;
+  logic                             fillq_fill;
+  fill_req_t                        fillq_fill_req;
+  logic                             fillq_close;
+  bundle_event_t                    fillq_close_event;
+
+  ldg_dispatch_admit #(
+      .CFG(CFG)
+  ) u_admit (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .job_i              (job_i),
+      .job_ok_i           (job_ok_q),
+      .re_i               (re_i),
+      .re_valid_i         (re_valid_i),
+      .re_ready_o         (re_ready_o),
+      .query_bundle_o     (query_bundle),
+      .query_slot_o       (query_slot),
+      .hold_i             (hold),
+      .hold_quarter_i     (hold_quarter),
+      .single_idle_i      (single_idle),
+      .single_quarter_i   (single_quarter),
+      .pair_idle_i        (pair_idle),
+      .pair_quarter_i     (pair_quarter),
+      .pre_busy_i         (pre_busy),
+      .spare_i            (spare),
+      .queue_full_i       (queue_full),
+      .commit_o           (commit),
+      .commit_lane_o      (commit_lane),
+      .commit_quarter_o   (commit_quarter),
+      .commit_alloc_o     (commit_alloc),
+      .commit_pair_o      (commit_pair),
+      .commit_seq_o       (commit_seq),
+      .commit_slot_o      (commit_slot),
+      .commit_bundle_o    (commit_bundle),
+      .written_i          (written_i),
+      .written_valid_i    (written_valid_i),
+      .written_ready_o    (written_ready_o),
+      .pre_alloc_o        (pre_alloc),
+      .pre_lane_o         (pre_lane),
+      .pre_quarter_o      (pre_quarter),
+      .pre_pair_o         (pre_pair),
+      .pre_event_o        (pre_event),
+      .ready_i            (ready_i),
+      .ready_valid_i      (ready_valid_i),
+      .fillq_count_i      (fillq_count),
+      .fillq_push_o       (fillq_push),
+      .fillq_fill_o       (fillq_fill),
+      .fillq_fill_req_o   (fillq_fill_req),
+      .fillq_close_o      (fillq_close),
+      .fillq_close_event_o(fillq_close_event),
+      .meta_o             (meta_o),
+      .meta_valid_o       (meta_valid_o),
+      .credit_i           (credit_i)
+  );
+
+  ldg_dispatch_fillq #(
+      .DEPTH(FillqDepth)
+  ) u_fillq (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .push_i            (fillq_push),
+      .push_fill_i       (fillq_fill),
+      .push_fill_req_i   (fillq_fill_req),
+      .push_close_i      (fillq_close),
+      .push_close_event_i(fillq_close_event),
+      .count_o           (fillq_count),
+      .fill_req_o        (fill_req_o),
+      .fill_req_valid_o  (fill_req_valid_o),
+      .fill_req_ready_i  (fill_req_ready_i),
+      .close_o           (close_o),
+      .close_valid_o     (close_valid_o)
+  );
+
+  // Lanes
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
+    logic to_lane;
+    logic pre_to_lane;
+
+    assign to_lane = commit && commit_lane == LANE_W'(l);
+    assign pre_to_lane = pre_alloc && pre_lane == LANE_W'(l);
+
+    ldg_dispatch_quarters #(
+        .CFG (CFG),
+        .LANE(l)
+    ) u_quarters (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .job_ok_i        (job_live),
+        .query_bundle_i  (query_bundle),
+        .query_slot_i    (query_slot),
+        .hold_o          (hold[l]),
+        .hold_quarter_o  (hold_quarter[l]),
+        .single_idle_o   (single_idle[l]),
+        .single_quarter_o(single_quarter[l]),
+        .pair_idle_o     (pair_idle[l]),
+        .pair_quarter_o  (pair_quarter[l]),
+        .pre_busy_o      (pre_busy[l]),
+        .filled_o        (filled[l]),
+        .alloc_i         ((to_lane && commit_alloc) || pre_to_lane),
+        .alloc_quarter_i (pre_to_lane ? pre_quarter : commit_quarter),
+        .alloc_pair_i    (pre_to_lane ? pre_pair : commit_pair),
+        .alloc_pre_i     (pre_to_lane),
+        .alloc_bundle_i  (pre_to_lane ? pre_event.bundle : commit_bundle),
+        .alloc_slot_i    (pre_to_lane ? pre_event.slot : commit_slot),
+        .use_i           (to_lane && !commit_alloc),
+        .use_quarter_i   (commit_quarter),
+        .retire_i        (retire_valid[l]),
+        .retire_quarter_i(retire_quarter[l]),
+        .fill_i          (fill_i),
+        .ready_i         (ready_i),
+        .ready_valid_i   (ready_valid_i)
+    );
+
+    ldg_ctx_seq #(
+        .CFG(CFG)
+    ) u_ctx_seq (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .phase_i         (phase_q),
+        .layers_m1_i     (layers_m1_q),
+        .iters_m1_i      (iters_m1_q),
+        .downlink_i      (downlink_q),
+        .passes_i        (passes_q),
+        .push_i          (to_lane),
+        .push_seq_i      (commit_seq),
+        .push_slot_i     (commit_slot),
+        .push_quarter_i  (commit_quarter),
+        .filled_i        (filled[l]),
+        .pre_start_i     (pre_to_lane),
+        .pre_slot_i      (pre_event.slot),
+        .pre_quarter_i   (pre_quarter),
+        .res_pop_i       (res_pop_i[l]),
+        .retire_valid_o  (retire_valid[l]),
+        .retire_quarter_o(retire_quarter[l]),
+        .spare_o         (spare[l]),
+        .queue_full_o    (queue_full[l]),
+        .pre_active_o    (pre_active[l]),
+        .pass_o          (pass_o[l])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rx_push_o[l] <= 1'b0;
+      end else begin
+        rx_push_o[l] <= to_lane;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit) begin
+      rx_data_o <= re_i.data;
+    end
+  end
+
+  // Preprocessing passes per job slot
+  logic [NUM_SLOTS-1:0][PreCountW-1:0] pre_pass_count_q;
+  logic [NUM_SLOTS-1:0][PreCountW-1:0] pre_pass_count_d;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      pre_pass_count_d[s] = pre_pass_count_q[s];
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (pass_o[l].kind == PASS_PRE && pass_o[l].slot == SLOT_W'(s)) begin
+          pre_pass_count_d[s] = pre_pass_count_d[s] + PreCountW'(1);
+        end
+      end
+      if (!job_i[s].valid) pre_pass_count_d[s] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_pass_count_q <= '0;
+    end else begin
+      pre_pass_count_q <= pre_pass_count_d;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  localparam int unsigned Depth = CFG.reorder_depth;
+  localparam int unsigned SeqIdxW = $clog2(Depth);
+
+  longint unsigned cycle_q;
+  longint unsigned admit_cycle_q[Depth];
+  logic [Depth-1:0] in_flight_q;
+  logic [Depth-1:0] started_q;
+  logic [Depth-1:0] emitted_q;
+  logic [SeqIdxW-1:0] oldest_q;
+  logic [NumLanes-1:0] first_late;
+  logic [NumLanes-1:0] first_twice;
+  logic [NumLanes-1:0] emit_twice;
+  logic [NumLanes-1:0] pass_unknown;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= 0;
+      in_flight_q <= '0;
+      started_q <= '0;
+      emitted_q <= '0;
+      oldest_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1;
+      if (credit_i) begin
+        in_flight_q[oldest_q] <= 1'b0;
+        oldest_q <= oldest_q + SeqIdxW'(1);
+      end
+      if (commit) begin
+        admit_cycle_q[commit_seq[SeqIdxW-1:0]] <= cycle_q;
+        in_flight_q[commit_seq[SeqIdxW-1:0]] <= 1'b1;
+        started_q[commit_seq[SeqIdxW-1:0]] <= 1'b0;
+        emitted_q[commit_seq[SeqIdxW-1:0]] <= 1'b0;
+      end
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (pass_o[l].first) started_q[pass_o[l].seq[SeqIdxW-1:0]] <= 1'b1;
+        if (pass_o[l].emit) emitted_q[pass_o[l].seq[SeqIdxW-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      logic [SeqIdxW-1:0] seq;
+      seq = pass_o[l].seq[SeqIdxW-1:0];
+      pass_unknown[l] = $isunknown(pass_o[l].kind);
+      first_late[l] = pass_o[l].first &&
+          cycle_q - admit_cycle_q[seq] > longint'(CFG.admission_bound);
+      first_twice[l] = pass_o[l].first && (started_q[seq] || !in_flight_q[seq]);
+      emit_twice[l] = pass_o[l].emit &&
+          (emitted_q[seq] || !(started_q[seq] || pass_o[l].first) || !in_flight_q[seq]);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_unknown == '0)
+  else $error("ldg_dispatch: pass kind unknown");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_late == '0)
+  else $error("ldg_dispatch: RE waited longer than the admission bound for its first pass");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_twice == '0)
+  else $error("ldg_dispatch: first pass of an RE not admitted or already started");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_twice == '0)
+  else $error("ldg_dispatch: result emitted twice or before its RE started");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit |-> !in_flight_q[commit_seq[SeqIdxW-1:0]])
+  else $error("ldg_dispatch: sequence number reused while in flight");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      credit_i |-> in_flight_q[oldest_q] && emitted_q[oldest_q])
+  else $error("ldg_dispatch: credit returned for an RE without a result");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_req_valid_o && !fill_req_ready_i |=> fill_req_valid_o && $stable(
+      fill_req_o
+  ))
+  else $error("ldg_dispatch: fill request changed before it was accepted");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_req_valid_o |-> 32'(fill_req_o.lane) < NumLanes)
+  else $error("ldg_dispatch: fill request for a lane that does not exist");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pre_alloc |-> !pre_active[pre_lane[LaneIdxW-1:0]] && !pre_busy[pre_lane[LaneIdxW-1:0]])
+  else $error("ldg_dispatch: second preprocessing in one lane");
+`endif
+
+endmodule
