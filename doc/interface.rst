@@ -291,8 +291,10 @@ completion ring, in descriptor order.
        the expected one
    * - 28..31
      - cycles
-     - cycles from the job's first accepted input beat to its last output
-       beat
+     - ``c_last - c_first``, where c_first is the cycle in which the job's
+       first received-vector or layer-symbol beat is accepted and c_last the
+       cycle in which its last output beat is accepted (channel beats do not
+       start the count, because a slot's channel may be loaded long before)
    * - 64..127
      - sinr_mean
      - per layer u at bytes 64+4u, the mean of rho_u over the job's REs,
@@ -385,7 +387,8 @@ access phase outside reset.
    * - 0x048
      - JOBS_DONE
      - RO
-     - count of records written since reset
+     - count of record writes completed since reset, including a write
+       that ended with an error response, so it always moves with CPL_PROD
    * - 0x100..0x11C
      - BIT_ORDER
      - RW
@@ -437,13 +440,15 @@ Errors
      - as a malformed descriptor, with status 2 and code ``ERR_AXI_READ``
    * - AXI4 error response on a record write
      - IRQ_STATUS.ERROR, ERROR_INFO with ``ERR_AXI_WRITE``, the ring halts.
-       CPL_PROD still advances past the record
+       CPL_PROD and JOBS_DONE still advance past the record
    * - TLAST early or late on an input
      - counted in framing_errors and flagged, once per item padded or
        dropped. An item cut short by an early TLAST is completed with zeros
        and beats after a missing TLAST are dropped up to the next TLAST (two
-       dropped beats count as one item on the wide streams). The job's RE
-       and column counts stay exact, so its output count is exact
+       dropped beats count as one item on the wide streams). A missing
+       TLAST on the last item of a job counts once, and the beats after it
+       are dropped without counting up to the next start-of-job beat. The
+       job's RE and column counts stay exact, so its output count is exact
    * - missing start-of-job flag or wrong tag
      - the ingress drops beats until the expected job's first beat (sof set
        and the expected tag). A dropped first beat of another job is counted

@@ -121,6 +121,17 @@ module ldg_chan_buf
       .shift_o            (bundle_shift)
   );
 
+  // Inputs are refused in reset and in the first cycle after it
+  logic open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Fill requests, one in service and one waiting
   // ---------------------------------------------------------------------------
@@ -146,7 +157,7 @@ module ldg_chan_buf
   logic read_last;
   logic [AddrW-1:0] read_addr;
 
-  assign fill_req_ready_o = !next_valid_q;
+  assign fill_req_ready_o = open_q && !next_valid_q;
   assign fill_accept = fill_req_valid_i && fill_req_ready_o;
   assign fill_start = fill_accept;
   assign fill_start_bundle = fill_req_i.bundle[IdxW-1:0];
@@ -233,7 +244,7 @@ module ldg_chan_buf
   end
 
   for (genvar l = 0; l < NL; l++) begin : gen_table_ready
-    assign table_wr_ready_o[l] = !tw_valid_q && tw_grant[l];
+    assign table_wr_ready_o[l] = open_q && !tw_valid_q && tw_grant[l];
   end
 
   assign tw_go = tw_valid_q && !read_go;
@@ -246,7 +257,7 @@ module ldg_chan_buf
       rr_q <= '0;
     end else begin
       if (tw_go) tw_valid_q <= 1'b0;
-      if (!tw_valid_q && tw_any) begin
+      if (open_q && !tw_valid_q && tw_any) begin
         tw_valid_q <= 1'b1;
         rr_q <= (32'(tw_grant_lane) == NL - 1) ? '0 : tw_grant_lane + LaneIdxW'(1);
       end
@@ -254,7 +265,7 @@ module ldg_chan_buf
   end
 
   always_ff @(posedge clk_i) begin
-    if (!tw_valid_q && tw_any) tw_q <= table_wr_i[tw_grant_lane];
+    if (open_q && !tw_valid_q && tw_any) tw_q <= table_wr_i[tw_grant_lane];
   end
 
   // ---------------------------------------------------------------------------
@@ -275,7 +286,7 @@ module ldg_chan_buf
   logic [WrittenPtrW:0] written_count_q;
   logic written_pop;
 
-  assign col_ready_o = !wcol_valid_q;
+  assign col_ready_o = open_q && !wcol_valid_q;
   assign wcol_bundle = wcol_q.bundle[IdxW-1:0];
   assign wcol_first = wcol_q.column == '0;
   assign wcol_target_ok = !wcol_first || bundle_free[wcol_bundle];
@@ -556,6 +567,12 @@ module ldg_chan_buf
 
 `ifndef SYNTHESIS
   // Assertions
+  // Checked one edge into reset, because a simulation that starts in reset with random state
+  // has not applied it before the first edge
+  assert property (@(posedge clk_i) !rst_ni |=> !col_ready_o && !fill_req_ready_o &&
+      !written_valid_o && !ready_valid_o && !fill_o.valid)
+  else $error("ldg_chan_buf: ready or valid in reset or in the first cycle after it");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {col_valid_i, fill_req_valid_i, written_ready_i, close_valid_i}
   ))
@@ -579,14 +596,19 @@ module ldg_chan_buf
   ))
   else $error("ldg_chan_buf: written event changed before it was taken");
 
+  // The offered table is kept in a register here. Verilator sampled a wire copy of the port
+  // late and reported a table as changed while it was held.
   for (genvar l = 0; l < NL; l++) begin : gen_table_checks
-    table_write_t table_in;
-    assign table_in = table_wr_i[l];
+    table_write_t table_last_q;
+    logic table_wait_q;
+
+    always_ff @(posedge clk_i) begin
+      table_last_q <= table_wr_i[l];
+      table_wait_q <= rst_ni && table_wr_valid_i[l] && !table_wr_ready_o[l];
+    end
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        table_wr_valid_i[l] && !table_wr_ready_o[l] |=> table_wr_valid_i[l] && $stable(
-        table_in
-    ))
+        table_wait_q |-> table_wr_valid_i[l] && table_wr_i[l] == table_last_q)
     else $error("ldg_chan_buf: layer table of lane %0d changed before it was taken", l);
   end
 

@@ -478,8 +478,10 @@ module ldg_formatter
 
 `ifndef SYNTHESIS
   // Assertions
-  assert property (@(posedge clk_i) !rst_ni |-> !llr_o.tvalid && !pre_o.tvalid && !done_valid_o)
-  else $error("ldg_formatter: output valid in reset");
+  // Checked one edge into reset, because a simulation that starts in reset with random state
+  // has not applied it before the first edge
+  assert property (@(posedge clk_i) !rst_ni |=> !llr_o.tvalid && !pre_o.tvalid && !done_valid_o)
+  else $error("ldg_formatter: output valid in reset or in the first cycle after it");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    llr_o.tvalid && !llr_tready_i |=> llr_o.tvalid && $stable(

@@ -433,8 +433,10 @@ module ldg_ingress
 
 `ifndef SYNTHESIS
   // Assertions
-  assert property (@(posedge clk_i) !rst_ni |-> !rx_tready_o && !chan_tready_o && !sym_tready_o)
-  else $error("ldg_ingress: stream ready in reset");
+  // Checked one edge into reset, because a simulation that starts in reset with random state
+  // has not applied it before the first edge
+  assert property (@(posedge clk_i) !rst_ni |=> !rx_tready_o && !chan_tready_o && !sym_tready_o)
+  else $error("ldg_ingress: stream ready in reset or in the first cycle after it");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_valid && sym_valid))
   else $error("ldg_ingress: received vector and layer symbols offered together");

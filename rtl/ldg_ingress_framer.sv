@@ -105,7 +105,9 @@ module ldg_ingress_framer
     assign port_item = sync_q == SYNC_STEP && hold_q == HOLD_EMPTY && pad_q == PAD_NONE;
   end
 
-  assign take_free = open_q && hold_q == HOLD_EMPTY && pad_q == PAD_NONE;
+  // A job's input is taken only once its descriptor has been accepted, so nothing is taken
+  // while the stream has no current job.
+  assign take_free = open_q && job_valid_i && hold_q == HOLD_EMPTY && pad_q == PAD_NONE;
   assign in_ready_o = port_item ? out_ready_i : take_free;
   assign in_fire = in_valid_i && in_ready_o;
 
@@ -217,6 +219,7 @@ module ldg_ingress_framer
       if (in_sof_i) begin
         hold_d = HOLD_RAW;
         hold_load = 1'b1;
+        started_o = !started_q && in_tag_i == job_tag_i;
       end else if (TWO_BEATS && sync_q == SYNC_STEP) begin
         hold_d = HOLD_BEAT0;
         hold_load = 1'b1;
@@ -306,8 +309,10 @@ module ldg_ingress_framer
 
 `ifndef SYNTHESIS
   // Assertions
-  assert property (@(posedge clk_i) !rst_ni |-> !in_ready_o)
-  else $error("ldg_ingress_framer: ready in reset");
+  // Checked one edge into reset, because a simulation that starts in reset with random state
+  // has not applied it before the first edge
+  assert property (@(posedge clk_i) !rst_ni |=> !in_ready_o)
+  else $error("ldg_ingress_framer: ready in reset or in the first cycle after it");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {in_valid_i, out_ready_i, job_valid_i}

@@ -293,6 +293,23 @@ module tb_ldg_chan_buf;
     if (rst_n && ready_valid) ready_seen.push_back(ready_event);
   end
 
+  // No input is taken in reset or in the first cycle after it. The first edge of a reset is
+  // skipped, because a simulation that starts in reset has not applied it before that edge.
+  logic rst_seen;
+  logic table_ready_any;
+
+  always_comb begin
+    table_ready_any = 1'b0;
+    for (int l = 0; l < NumLanes; l++) table_ready_any |= table_wr_ready[l];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_seen && (col_ready || fill_req_ready || table_ready_any)) begin
+      fail("input ready in reset or in the first cycle after it");
+    end
+    rst_seen <= rst_n;
+  end
+
   // Fill rows against the expected ones
   task automatic check_fill();
     fill_t want;
@@ -486,7 +503,7 @@ module tb_ldg_chan_buf;
     close_valid = 1'b0;
     for (int l = 0; l < NumLanes; l++) table_wr[l] = '0;
     wait_cycles(4);
-    check(col_ready == 1'b0 || col_ready == 1'b1, "col_ready unknown in reset");
+    check(!col_ready && !fill_req_ready, "input ready in reset");
     @(negedge clk);
     rst_n  = 1'b1;
     job[0] = make_job(4, ANT_32);
@@ -619,6 +636,31 @@ module tb_ldg_chan_buf;
     job[0].valid = 1'b1;
     wait_cycles(1);
     check(zero_columns[0] == 16'd0, "zero columns not cleared by a new job");
+
+    // Reset in mid-traffic: a fill and two bundle writes are cut off
+    written_hold = 1'b0;
+    write_bundle(6, 0, ref_model.make_bundle(4, 32, 700, 8'sd1, 1'b0));
+    write_bundle(7, 0, ref_model.make_bundle(4, 32, 900, -8'sd1, 1'b1));
+    request_fill(0, 1, 3, 1, 1'b0);
+    wait_cycles(5);
+    @(negedge clk);
+    rst_n = 1'b0;
+    col_queue.delete();
+    fill_queue.delete();
+    expected_rows.delete();
+    for (int l = 0; l < NumLanes; l++) table_queue[l].delete();
+    wait_cycles(3);
+    written_seen.delete();
+    ready_seen.delete();
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // A column offered in the first cycle after reset, into a bundle that reset made FREE
+    contents = ref_model.make_bundle(2, 64, 5000, 8'sd4, 1'b0);
+    make_ready(3, 1, contents, NumLanes - 1, 0);
+    request_fill(NumLanes - 1, 2, 3, 1, 1'b1);
+    wait_fills_done();
+    check(zero_columns[0] == 16'd0 && zero_columns[1] == 16'd0, "zero columns kept over reset");
 
     wait_cycles(10);
     check(expected_rows.size() == 0, "fill rows left over");

@@ -374,6 +374,9 @@ module tb_ldg_ingress;
   int full_rate_beats;
   int full_rate_first;
   int full_rate_last;
+  longint first_take_cycle;
+  longint started_cycle;
+  int watch_slot;
 
   task automatic fail(input string message);
     failed++;
@@ -585,6 +588,9 @@ module tb_ldg_ingress;
     full_rate_beats = 0;
     full_rate_first = 0;
     full_rate_last = 0;
+    first_take_cycle = 0;
+    started_cycle = 0;
+    watch_slot = 0;
     job_slots = '0;
     cancel_valid = 1'b0;
     cancel_tag = '0;
@@ -687,12 +693,12 @@ module tb_ldg_ingress;
     finish(slot_a, saturations, 2 + 2 + 2 + 1 + 2, 0);
     finish(slot_b, saturations_second, 0, 0);
 
-    // Wrong and cancelled tags ahead of the job; the channel's stray start waits for the job
+    // Wrong and cancelled tags ahead of the job; the channel's stray beats wait for the job
     cancel(8'd50);
     stim.stray_chan(98, 3);
     wait_cycles(30);
     check(stats[0] == '0 && stats[1] == '0, "statistics counted without a job");
-    check(stim.chan_beats.size() == 1 && chan.tvalid, "stray beats taken without a job");
+    check(stim.chan_beats.size() == 2 && chan.tvalid, "stray beats taken without a job");
     first = stimulus::make_job(22, MODE_MMSE, 4, ANT_64, 1, 2, 2, 30, 5);
     load(first, slot_a);
     stim.stray_rx(50, 4);
@@ -768,6 +774,26 @@ module tb_ldg_ingress;
     end
     finish(slot_a, 0, 2, 0);
 
+    // Input sent before its descriptor is taken only once the job is loaded, and the job
+    // starts with its first beat
+    first = stimulus::make_job(36, MODE_MMSE, 2, ANT_32, 2, 1, 2, 120, 3);
+    slot_a = next_slot;
+    watch_slot = slot_a;
+    saturations = stim.clean_uplink(first, slot_a);
+    stim.clean_channel(first, slot_a);
+    wait_cycles(40);
+    check(rx.tvalid && chan.tvalid && stim.rx_beats.size() == 7 && stim.chan_beats.size() == 3,
+          "input taken before its job was loaded");
+    first_take_cycle = -1;
+    started_cycle = -1;
+    load(first, slot_a);
+    wait_cycles(20);
+    check(first_take_cycle >= 0 && started_cycle >= 0 && started_cycle - first_take_cycle <= 1,
+          $sformatf(
+          "first beat taken in cycle %0d, job started in cycle %0d", first_take_cycle, started_cycle
+          ));
+    finish(slot_a, saturations, 0, 0);
+
     // Full rate: no gaps at the source and the sink always ready
     ready_percent = 100;
     gap_percent = 0;
@@ -818,6 +844,15 @@ module tb_ldg_ingress;
       $display("FAIL");
       $fatal(1, "ingress: test failed");
     end
+  end
+
+  // First beat taken on any stream and the start of the watched job
+  always @(posedge clk) begin
+    if (rst_n && first_take_cycle < 0 &&
+        ((rx.tvalid && rx_tready) || (chan.tvalid && chan_tready) || (sym.tvalid && sym_tready))) begin
+      first_take_cycle <= longint'(cycle);
+    end
+    if (rst_n && started_cycle < 0 && stats[watch_slot].started) started_cycle <= longint'(cycle);
   end
 
   // Received-stream beats of the full-rate job, and the cycles of its first and last
