@@ -1,0 +1,79 @@
+# Mutants
+
+A mutant is a deliberate bug in the RTL. We plant one fault on one line, run the test that should notice it, and count the mutant as killed when that test fails. The mutants measure the tests, not the design. They are never part of the product: no define, parameter or switch in `rtl/` turns one on, and each mutant is applied only to a copy of the design under `build/mutants/<id>/`.
+
+The set is 30 faults drawn once with `shuf` across the units, half on control lines and half on datapath lines. They are kept in `table.tsv`, which is committed before any mutant is run. A row leaves the table only when its mutant does not build or its line is gone, and later draws only add rows.
+
+## Table
+
+| Column | Meaning |
+| --- | --- |
+| id | Mutant name, `m001` upwards, never reused |
+| unit | Unit from `units.tsv` |
+| file, line | RTL line that is changed |
+| class | `control` or `datapath` |
+| operator | Fault operator, see below |
+| old, new | The whole line before and after, without indentation |
+| test | Make target that must fail with the fault in place |
+
+## Drawing
+
+`units.tsv` lists, per unit, its RTL files (a glob), its test target, a line class and whether the unit runs in CI. The class is `auto`, or `control` or `datapath` to force one class on a whole file.
+
+A candidate line is a statement line where at least one operator applies. Comments, declarations, module and function headers, generate `if` and `for` lines, elaboration checks and everything inside `ifndef SYNTHESIS` or assertion blocks are left out. With `auto`, a line is control when the register it assigns, or a name in its expression, is a state, counter, pointer, handshake or similar flag (`valid`, `ready`, `state`, `count`, `ptr`, `last`, `abort` and so on), or when the expression is pure flag logic. Every other line is datapath.
+
+| Operator | Fault |
+| --- | --- |
+| relational | `<` and `<=`, `>` and `>=`, `==` and `!=` swapped |
+| arithmetic | `+` and `-` swapped |
+| logical | `&&` and `\|\|` swapped |
+| bitwise | `&` and `\|` swapped |
+| constant | a literal n becomes n+1 (modulo its width when sized) |
+| negation | one `!` or `~` dropped |
+| reset-value | `1'b0` and `1'b1` (or `'0` and `'1`) swapped in the reset branch of a control register |
+| stuck-condition | the condition of an `if` replaced by `1'b1` or `1'b0` |
+
+Operators do not touch nonblocking assignments, part-select ranges or cast widths, because a change there would not build. The control and datapath lines are shuffled separately by `shuf`, each from a fixed byte stream made by hashing the seed name (`ladoga-mutants` by default), so the same RTL always gives the same draw. Each drawn line then gets one of its faults, picked by `shuf` from a stream seeded with the file and the line text.
+
+```
+scripts/mutants_draw.py                 # new table of 30, or top the table up to 30
+scripts/mutants_draw.py --count 4       # add 4 rows with new ids
+scripts/mutants_draw.py --list          # show the candidate lines only
+scripts/mutants_draw.py --prune build/mutants/results.tsv
+```
+
+`--prune` removes the rows that ended as `no-build` or `line-gone` in a run, and a following plain draw tops the table up again. Lines that already have a row are never drawn twice.
+
+## Running
+
+`make mutants` runs every row of the units with `ci` set to `yes`. The script copies the repository (without `build/` and `.git`) to `build/mutants/<id>/`, checks that the old text is exactly on its line, writes the new text and runs `make BUILD_DIR=build <test>` in the copy. Three mutants run at a time. Before any mutant, each test target is run once on an unmodified copy, since a test that already fails would kill every mutant. That run also sets the wall-clock limit per mutant to three times its duration, at least 120 s.
+
+```
+make mutants                                    # CI units
+make mutants MUTANTS_ARGS="--all"               # every row
+make mutants MUTANTS_ARGS="m004 m017 --keep"    # chosen rows, keeping their build folders
+```
+
+| Status | Meaning | Counts as a kill |
+| --- | --- | --- |
+| killed | The test failed, by its checks, an assertion or its cycle watchdog | yes |
+| survived | The test passed with the fault in place | no |
+| waived | Survived, and listed in `waivers.tsv` | no, accepted |
+| no-build | The simulator build failed | no, the row is removed |
+| timeout | The wall-clock limit ran out | no |
+| line-gone | The old text is no longer on that line | no, the row is removed |
+
+A test is taken to have started its simulation when the build prints its `run <name>` line (see `run_tb` in the Makefile). A failure before that line is `no-build`. The results go to `build/mutants/results.tsv`, and the last lines read, for example:
+
+```
+mutants: 28 killed, 0 survived, 2 waived, 0 no-build, 0 timeout, 0 line gone, 0 not run (test fails unmutated)
+mutants: PASS
+```
+
+The target fails when any row of a CI unit ends in anything other than killed or waived.
+
+## Survivors
+
+A survivor gets a new or stronger test, or a proof with eqy or mcy that the faulty line is equivalent to the original. At most two survivors may be waived, each in `waivers.tsv` with a written reason.
+
+A unit's share of the table joins CI (its `ci` column becomes `yes`) in the same change in which its own tests first pass.
