@@ -94,3 +94,10 @@ elab:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# One lane (or a lane unit) through the stock flow's synthesis, timed at the slow corner before
+# placement: make synth-lane [SYNTH_TOP=ldg_lane_dot] [LANE_ANTENNAS=16]
+SYNTH_TOP ?= ldg_lane
+.PHONY: synth-lane
+synth-lane:
+	LANE_ANTENNAS=$(LANE_ANTENNAS) syn/lane/run.sh $(SYNTH_TOP) $(abspath $(BUILD_DIR))/syn

@@ -10,4 +10,5 @@ rtl/ldg_lane_dot.sv
 rtl/ldg_lane_update.sv
 rtl/ldg_lane_resid.sv
 rtl/ldg_lane_post.sv
+rtl/ldg_lane_result.sv
 rtl/ldg_lane.sv

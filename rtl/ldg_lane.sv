@@ -59,14 +59,6 @@ module ldg_lane
     logic [DMANT_W-1:0] d_mant;
   } update_entry_t;
 
-  typedef demap_param_t [MAX_LAYERS-1:0] demap_vec_t;
-
-  typedef struct packed {
-    logic zero;
-    logic [RECIP_MANT_W-1:0] mant;
-    logic [RECIP_EXP_W-1:0] exp;
-  } isqrt_t;
-
   function automatic logic [COL_ADDR_W-1:0] column_address(logic [QUARTER_W-1:0] quarter,
                                                            logic [LAYER_W-1:0] layer);
     return {quarter, 3'b000} + COL_ADDR_W'(layer);
@@ -358,7 +350,9 @@ module ldg_lane
   exp_t [NUM_QUARTERS-1:0] quarter_exp;
   logic [NUM_QUARTERS-1:0][NSHIFT_W-1:0] quarter_shift;
   logic isqrt_valid;
-  isqrt_t isqrt_new;
+  logic isqrt_zero;
+  logic [RECIP_MANT_W-1:0] isqrt_mant;
+  logic [RECIP_EXP_W-1:0] isqrt_exp;
   logic entry_valid;
   logic [COL_ADDR_W-1:0] entry_index;
   layer_entry_t entry_new;
@@ -392,9 +386,9 @@ module ldg_lane
       .layer_i        (tag[StageTree].layer),
       .sum_i          (sum_i),
       .isqrt_valid_o  (isqrt_valid),
-      .isqrt_zero_o   (isqrt_new.zero),
-      .isqrt_mant_o   (isqrt_new.mant),
-      .isqrt_exp_o    (isqrt_new.exp),
+      .isqrt_zero_o   (isqrt_zero),
+      .isqrt_mant_o   (isqrt_mant),
+      .isqrt_exp_o    (isqrt_exp),
       .entry_valid_o  (entry_valid),
       .entry_index_o  (entry_index),
       .entry_o        (entry_new),
@@ -404,15 +398,6 @@ module ldg_lane
       .zero_count_o   (pre_zero_count),
       .busy_o         (post_busy)
   );
-
-  // Inverse square root per downlink context
-  isqrt_t [NUM_CTX-1:0] isqrt_q;
-
-  always_ff @(posedge clk_i) begin
-    if (isqrt_valid) begin
-      isqrt_q[tag[StageDelta].ctx] <= isqrt_new;
-    end
-  end
 
   // Layer-table writes: fill rows, post-path entries, then the bundle's s_shift
   logic [LAYER_CNT_W-1:0] pre_layers;
@@ -479,109 +464,33 @@ module ldg_lane
 
   assign table_wr_valid_o = table_pending_q;
 
-  // Demapper parameters of an uplink result, taken as the emitting pass enters the loop
-  logic emit_start;
-  logic emit_done;
-  logic [LAYER_CNT_W-1:0] start_layers;
-  demap_vec_t demap_start;
-  demap_vec_t demap_head;
-  logic demap_valid;
-  logic [COL_ADDR_W-1:0] demap_address;
-
-  assign emit_start = tag[0].emit && tag[0].kind inside {PASS_ITER, PASS_NORM, PASS_EMIT};
-  assign emit_done    = tag[StageDelta].emit
-                     && tag[StageDelta].kind inside {PASS_ITER, PASS_NORM, PASS_EMIT};
-  assign start_layers = job_i[tag[0].slot].layers;
-
-  always_comb begin
-    demap_start = '0;
-    for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
-      demap_address = column_address(tag[0].quarter, LAYER_W'(u));
-      if (LAYER_CNT_W'(u) < start_layers && job_i[tag[0].slot].mode != MODE_DOWNLINK) begin
-        demap_start[u].w_exp    = table_q[demap_address].w_exp;
-        demap_start[u].w_mant   = table_q[demap_address].w_mant;
-        demap_start[u].rho_exp  = table_q[demap_address].rho_exp;
-        demap_start[u].rho_mant = table_q[demap_address].rho_mant;
-        demap_start[u].zero     = table_q[demap_address].zero;
-      end
-    end
-  end
-
-  ldg_lane_fifo #(
-      .data_t(demap_vec_t),
-      .DEPTH (CFG.result_fifo_depth)
-  ) u_demap_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (emit_start),
-      .push_data_i(demap_start),
-      .valid_o    (demap_valid),
-      .ready_i    (result_valid_o && result_ready_i),
-      .data_o     (demap_head)
+  // Results
+  ldg_lane_result #(
+      .CFG(CFG)
+  ) u_result (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_i          (job_i),
+      .table_i        (table_q),
+      .start_kind_i   (tag[0].kind),
+      .start_emit_i   (tag[0].emit),
+      .start_slot_i   (tag[0].slot),
+      .start_quarter_i(tag[0].quarter),
+      .kind_i         (tag[StageDelta].kind),
+      .emit_i         (tag[StageDelta].emit),
+      .ctx_i          (tag[StageDelta].ctx),
+      .slot_i         (tag[StageDelta].slot),
+      .seq_i          (tag[StageDelta].seq),
+      .z_row_i        (z_row_new),
+      .vector_i       (vector_delta),
+      .isqrt_valid_i  (isqrt_valid),
+      .isqrt_zero_i   (isqrt_zero),
+      .isqrt_mant_i   (isqrt_mant),
+      .isqrt_exp_i    (isqrt_exp),
+      .result_valid_o (result_valid_o),
+      .result_ready_i (result_ready_i),
+      .result_o       (result_o)
   );
-
-  // Result of the pass with emit set, completed at the end of the update
-  logic [SLOT_W-1:0] result_slot;
-  logic [CTX_W-1:0] result_ctx;
-  logic [LAYER_CNT_W-1:0] result_layers;
-  up_payload_t up_payload;
-  down_payload_t down_payload;
-  result_t result_new;
-  result_t result_head;
-  up_payload_t demap_payload;
-
-  assign result_slot   = tag[StageDelta].slot;
-  assign result_ctx    = tag[StageDelta].ctx;
-  assign result_layers = job_i[result_slot].layers;
-
-  always_comb begin
-    up_payload = '0;
-    for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
-      if (LAYER_CNT_W'(u) < result_layers) begin
-        up_payload.z[u] = z_row_new[u];
-      end
-    end
-
-    down_payload.t = vector_delta;
-    if (tag[StageDelta].kind == PASS_NORM) begin
-      down_payload.isqrt_mant = isqrt_new.mant;
-      down_payload.isqrt_exp  = isqrt_new.exp;
-      down_payload.zero       = isqrt_new.zero;
-    end else begin
-      down_payload.isqrt_mant = isqrt_q[result_ctx].mant;
-      down_payload.isqrt_exp  = isqrt_q[result_ctx].exp;
-      down_payload.zero       = isqrt_q[result_ctx].zero;
-    end
-
-    result_new.seq  = tag[StageDelta].seq;
-    result_new.slot = result_slot;
-    if (job_i[result_slot].mode == MODE_DOWNLINK) begin
-      result_new.payload = PAYLOAD_W'(down_payload);
-    end else begin
-      result_new.payload = PAYLOAD_W'(up_payload);
-    end
-  end
-
-  ldg_lane_fifo #(
-      .data_t(result_t),
-      .DEPTH (CFG.result_fifo_depth)
-  ) u_result_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (emit_done),
-      .push_data_i(result_new),
-      .valid_o    (result_valid_o),
-      .ready_i    (result_ready_i),
-      .data_o     (result_head)
-  );
-
-  // Downlink results carry zero demapper parameters, so the two parts merge by OR
-  always_comb begin
-    demap_payload       = '0;
-    demap_payload.demap = demap_head;
-    result_o            = result_head;
-    result_o.payload    = result_head.payload | PAYLOAD_W'(demap_payload);
-  end
 
 `ifndef SYNTHESIS
   // Quarters read by passes entering the loop, preprocessing in flight or the pending write-back
@@ -702,11 +611,6 @@ module ldg_lane
       isqrt_valid == (tag[StageDelta].kind == PASS_NORM))
   else $error("ldg_lane: inverse square root out of step with its norm pass");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_done |-> !$isunknown(result_new))
-  else $error("ldg_lane: unknown bits in a result");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |-> demap_valid)
-  else $error("ldg_lane: result without its demapper parameters");
 `endif
 
 endmodule

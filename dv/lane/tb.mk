@@ -10,6 +10,7 @@ test-lane:
 	@echo "build lane"
 	@$(VERILATOR) $(SIM_FLAGS) $(WAIVERS) -f dv/lane/tb.f --Mdir $(LANE_DIR)/obj -o sim \
 	  > $(LANE_DIR)/build.log 2>&1 || { cat $(LANE_DIR)/build.log; exit 1; }
+	@echo "run lane"
 	@$(LANE_DIR)/obj/sim +list > $(LANE_DIR)/tests.txt
 	@passed=0; failed=0; \
 	for test in $$(sed -n 's/^test //p' $(LANE_DIR)/tests.txt); do \

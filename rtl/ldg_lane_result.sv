@@ -1,0 +1,168 @@
+// Result path of the lane, from a pass with emit set to the result port.
+// The emitting pass takes its demapper parameters from the layer tables as it enters the loop,
+// so its quarter may be refilled behind it, and they wait in a FIFO of their own. The z row (or
+// the vector t and its inverse square root) joins them when the pass leaves the update, and the
+// two FIFOs drain together because both are filled in pass order.
+module ldg_lane_result
+  import ldg_pkg::*;
+#(
+    parameter ldg_cfg_t CFG = LDG_CFG_DEFAULT
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  job_slots_t                      job_i,
+    input  layer_entry_t [  STORE_COLS-1:0] table_i,
+    input  pass_e                           start_kind_i,
+    input  logic                            start_emit_i,
+    input  logic         [      SLOT_W-1:0] start_slot_i,
+    input  logic         [   QUARTER_W-1:0] start_quarter_i,
+    input  pass_e                           kind_i,
+    input  logic                            emit_i,
+    input  logic         [       CTX_W-1:0] ctx_i,
+    input  logic         [      SLOT_W-1:0] slot_i,
+    input  logic         [       SEQ_W-1:0] seq_i,
+    input  layer_vec_t                      z_row_i,
+    input  res_vec_t                        vector_i,
+    input  logic                            isqrt_valid_i,
+    input  logic                            isqrt_zero_i,
+    input  logic         [RECIP_MANT_W-1:0] isqrt_mant_i,
+    input  logic         [ RECIP_EXP_W-1:0] isqrt_exp_i,
+    output logic                            result_valid_o,
+    input  logic                            result_ready_i,
+    output result_t                         result_o
+);
+
+  typedef demap_param_t [MAX_LAYERS-1:0] demap_vec_t;
+
+  typedef struct packed {
+    logic zero;
+    logic [RECIP_MANT_W-1:0] mant;
+    logic [RECIP_EXP_W-1:0] exp;
+  } isqrt_t;
+
+  if (CFG.num_contexts > NUM_CTX) begin : gen_context_check
+    $error("ldg_lane_result: more contexts than the inverse square root store holds");
+  end
+
+  // Demapper parameters of an uplink result
+  logic emit_start;
+  logic [LAYER_CNT_W-1:0] start_layers;
+  logic [COL_ADDR_W-1:0] demap_address;
+  demap_vec_t demap_start;
+  demap_vec_t demap_head;
+  logic demap_valid;
+  logic pop;
+
+  assign emit_start   = start_emit_i && start_kind_i inside {PASS_ITER, PASS_NORM, PASS_EMIT};
+  assign start_layers = job_i[start_slot_i].layers;
+  assign pop          = result_valid_o && result_ready_i;
+
+  always_comb begin
+    demap_start = '0;
+    for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
+      demap_address = {start_quarter_i, 3'b000} + COL_ADDR_W'(u);
+      if (LAYER_CNT_W'(u) < start_layers && job_i[start_slot_i].mode != MODE_DOWNLINK) begin
+        demap_start[u].w_exp    = table_i[demap_address].w_exp;
+        demap_start[u].w_mant   = table_i[demap_address].w_mant;
+        demap_start[u].rho_exp  = table_i[demap_address].rho_exp;
+        demap_start[u].rho_mant = table_i[demap_address].rho_mant;
+        demap_start[u].zero     = table_i[demap_address].zero;
+      end
+    end
+  end
+
+  ldg_lane_fifo #(
+      .data_t(demap_vec_t),
+      .DEPTH (CFG.result_fifo_depth)
+  ) u_demap_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (emit_start),
+      .push_data_i(demap_start),
+      .valid_o    (demap_valid),
+      .ready_i    (pop),
+      .data_o     (demap_head)
+  );
+
+  // Inverse square root per downlink context
+  isqrt_t [NUM_CTX-1:0] isqrt_q;
+  isqrt_t isqrt_new;
+
+  assign isqrt_new.zero = isqrt_zero_i;
+  assign isqrt_new.mant = isqrt_mant_i;
+  assign isqrt_new.exp  = isqrt_exp_i;
+
+  always_ff @(posedge clk_i) begin
+    if (isqrt_valid_i) begin
+      isqrt_q[ctx_i] <= isqrt_new;
+    end
+  end
+
+  // Result body at the end of the update
+  logic emit_done;
+  up_payload_t up_payload;
+  down_payload_t down_payload;
+  isqrt_t isqrt_result;
+  result_t result_new;
+  result_t result_head;
+  up_payload_t demap_payload;
+
+  assign emit_done    = emit_i && kind_i inside {PASS_ITER, PASS_NORM, PASS_EMIT};
+  assign isqrt_result = (kind_i == PASS_NORM) ? isqrt_new : isqrt_q[ctx_i];
+
+  always_comb begin
+    up_payload = '0;
+    for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
+      if (LAYER_CNT_W'(u) < job_i[slot_i].layers) begin
+        up_payload.z[u] = z_row_i[u];
+      end
+    end
+
+    down_payload.t          = vector_i;
+    down_payload.isqrt_mant = isqrt_result.mant;
+    down_payload.isqrt_exp  = isqrt_result.exp;
+    down_payload.zero       = isqrt_result.zero;
+
+    result_new.seq          = seq_i;
+    result_new.slot         = slot_i;
+    if (job_i[slot_i].mode == MODE_DOWNLINK) begin
+      result_new.payload = PAYLOAD_W'(down_payload);
+    end else begin
+      result_new.payload = PAYLOAD_W'(up_payload);
+    end
+  end
+
+  ldg_lane_fifo #(
+      .data_t(result_t),
+      .DEPTH (CFG.result_fifo_depth)
+  ) u_result_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (emit_done),
+      .push_data_i(result_new),
+      .valid_o    (result_valid_o),
+      .ready_i    (result_ready_i),
+      .data_o     (result_head)
+  );
+
+  // Downlink results carry zero demapper parameters, so the two parts merge by OR
+  always_comb begin
+    demap_payload       = '0;
+    demap_payload.demap = demap_head;
+    result_o            = result_head;
+    result_o.payload    = result_head.payload | PAYLOAD_W'(demap_payload);
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) isqrt_valid_i |-> kind_i == PASS_NORM)
+  else $error("ldg_lane_result: inverse square root without a norm pass");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_done |-> !$isunknown(result_new))
+  else $error("ldg_lane_result: unknown bits in a result");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |-> demap_valid)
+  else $error("ldg_lane_result: result without its demapper parameters");
+`endif
+
+endmodule

@@ -1,0 +1,11 @@
+# Lane clock and port timing at 333 MHz
+set clk_period 3000
+set io_max [expr {$clk_period * 0.2}]
+
+create_clock -name core_clock -period $clk_period [get_ports clk_i]
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $io_max -clock core_clock $data_inputs
+set_input_delay -min 0 -clock core_clock $data_inputs
+set_output_delay -max $io_max -clock core_clock [all_outputs]
+set_output_delay -min 0 -clock core_clock [all_outputs]
