@@ -14,3 +14,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'*rst_n*'*"
 
 // Only the bits after the leading one address the table.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldg_recip.sv" -match "*'norm_x'*"
+
+// The synchronizer output is every unit's asynchronous reset and is also read by the units'
+// assertions in disable iff, which Verilator counts as a synchronous use.
+lint_off -rule SYNCASYNCNET -file "*rtl/ldg_reset_sync.sv" -match "*sync_q*"

@@ -1,0 +1,1440 @@
+// Job engine testbench: APB4 BFM, AXI4 memory model and a stand-in for the datapath
+
+// The memory model and the datapath stand-in keep their own state in blocking variables and
+// drive what the engine sees with nonblocking assignments.
+/* verilator lint_off BLKSEQ */
+module tb_ldg_job_engine;
+  import ldg_pkg::*;
+
+  localparam ldg_cfg_t Cfg = LDG_CFG_DEFAULT;
+  localparam int unsigned Seed = 32'h0e61_2a57;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam logic [63:0] DescBase = 64'h0000_0001_0000_1000;
+  localparam logic [63:0] CplBase = 64'h0000_0002_0004_0000;
+  localparam int unsigned SplitReset = 144;
+  localparam int unsigned CycleSlack = 0;
+
+  // DUT
+  logic clk;
+  logic rst_n;
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  logic irq;
+  job_slots_t job;
+  job_done_t done;
+  logic done_valid;
+  logic done_ready;
+  ingress_stats_t [NUM_SLOTS-1:0] ingress_stats;
+  output_stats_t [NUM_SLOTS-1:0] output_stats;
+  logic [15:0] zero_columns[NUM_SLOTS];
+  logic cancel_valid;
+  logic [TAG_W-1:0] cancel_tag;
+  logic uncancel_valid;
+  logic [TAG_W-1:0] uncancel_tag;
+  logic [BUNDLE_W-1:0] split;
+  logic [2:0] sof_valid;
+  logic [2:0][TAG_W-1:0] sof_tag;
+
+  ldg_job_engine #(
+      .CFG(Cfg)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .apb_req_i       (apb_req),
+      .apb_rsp_o       (apb_rsp),
+      .axi_req_o       (axi_req),
+      .axi_rsp_i       (axi_rsp),
+      .irq_o           (irq),
+      .job_o           (job),
+      .done_i          (done),
+      .done_valid_i    (done_valid),
+      .done_ready_o    (done_ready),
+      .ingress_stats_i (ingress_stats),
+      .output_stats_i  (output_stats),
+      .zero_columns_i  (zero_columns),
+      .sof_valid_i     (sof_valid),
+      .sof_tag_i       (sof_tag),
+      .cancel_valid_o  (cancel_valid),
+      .cancel_tag_o    (cancel_tag),
+      .uncancel_valid_o(uncancel_valid),
+      .uncancel_tag_o  (uncancel_tag),
+      .split_o         (split)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  longint unsigned cycle;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Results
+  int unsigned passed;
+  int unsigned failed;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("engine: mismatch at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // Jobs as software wrote them
+  typedef struct {
+    desc_t desc;
+    logic [15:0] index;
+    err_e code;
+    bit aborted;
+    bit_order_table_t bit_order;
+    logic [31:0] input_saturations;
+    logic [15:0] framing_errors;
+    logic [15:0] tag_errors;
+    logic [15:0] output_saturations;
+    logic [15:0] zero_columns;
+    logic [MAX_LAYERS-1:0][31:0] sinr;
+    int unsigned delay;
+    bit early;
+    bit events_made;
+    longint unsigned start_cycle;
+    longint unsigned done_cycle;
+  } job_info_t;
+
+  job_info_t jobs[$];
+  int unsigned record_order_q[$];  // job numbers in the order their records must appear
+  int unsigned accept_q[$];  // job numbers in the order they must be loaded
+  logic [TAG_W-1:0] cancel_q[$];
+  logic [TAG_W-1:0] uncancel_q[$];
+
+  // Software view
+  logic [15:0] desc_size;
+  logic [15:0] desc_prod;
+  logic [15:0] cpl_size;
+  logic [15:0] cpl_prod;
+  bit_order_table_t bit_order_shadow;
+  int unsigned records_seen;
+  int unsigned records_failed_write;
+  int unsigned reads_seen;
+  int unsigned slot_expected;
+
+  // ---------------------------------------------------------------------------
+  // APB4 BFM
+  // ---------------------------------------------------------------------------
+
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [APB_ADDR_W-1:0] apb_paddr;
+  logic [31:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
+
+  always_comb begin
+    apb_req         = '0;
+    apb_req.psel    = apb_psel;
+    apb_req.penable = apb_penable;
+    apb_req.pwrite  = apb_pwrite;
+    apb_req.paddr   = apb_paddr;
+    apb_req.pwdata  = apb_pwdata;
+    apb_req.pstrb   = apb_pstrb;
+  end
+
+  task automatic apb_idle();
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= 1'b0;
+    apb_paddr   <= '0;
+    apb_pwdata  <= '0;
+    apb_pstrb   <= '0;
+  endtask
+
+  task automatic apb_transfer(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                              input logic [31:0] wdata, input logic [3:0] strb,
+                              output logic [31:0] rdata, output logic slverr);
+    apb_psel    <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= write;
+    apb_paddr   <= addr;
+    apb_pwdata  <= wdata;
+    apb_pstrb   <= write ? strb : 4'h0;
+    @(posedge clk);
+    apb_penable <= 1'b1;
+    @(posedge clk);
+    while (!apb_rsp.pready) @(posedge clk);
+    rdata  = apb_rsp.prdata;
+    slverr = apb_rsp.pslverr;
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+
+    // An idle cycle between transfers, because Verilator can lose the order of a deassertion
+    // and a new assertion scheduled at the same time step in a timed task.
+    @(posedge clk);
+  endtask
+
+  // A write returns read data too, which is of no interest
+  /* verilator lint_off UNUSEDSIGNAL */
+  task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] wdata,
+                           input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    logic slverr;
+    apb_transfer(1'b1, addr, wdata, strb, rdata, slverr);
+    check(!slverr, $sformatf("PSLVERR on write of 0x%03h", addr));
+  endtask
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  task automatic apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] rdata);
+    logic slverr;
+    apb_transfer(1'b0, addr, 32'd0, 4'h0, rdata, slverr);
+    check(!slverr, $sformatf("PSLVERR on read of 0x%03h", addr));
+  endtask
+
+  task automatic expect_reg(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] expected,
+                            input string what);
+    logic [31:0] rdata;
+    apb_read(addr, rdata);
+    check(rdata == expected, $sformatf("%s: read 0x%08h, expected 0x%08h", what, rdata, expected));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // AXI4 memory model
+  // ---------------------------------------------------------------------------
+
+  logic [63:0] mem[logic [63:0]];
+
+  function automatic logic [63:0] mem_read(logic [63:0] addr);
+    return mem.exists(addr >> 3) ? mem[addr>>3] : 64'd0;
+  endfunction
+
+  // Error injection and response holds set by the tests
+  int read_error_beat;  // beat of the next read burst that gets SLVERR, -1 for none
+  bit write_error_next;
+  bit b_hold;
+  int ready_percent;
+
+  logic m_ar_ready;
+  logic m_r_valid;
+  logic [63:0] m_r_data;
+  logic [1:0] m_r_resp;
+  logic m_r_last;
+  logic m_aw_ready;
+  logic m_w_ready;
+  logic m_b_pending;
+  logic [1:0] m_b_resp;
+
+  always_comb begin
+    axi_rsp          = '0;
+    axi_rsp.ar_ready = m_ar_ready;
+    axi_rsp.r_valid  = m_r_valid;
+    axi_rsp.r_data   = m_r_data;
+    axi_rsp.r_resp   = m_r_resp;
+    axi_rsp.r_last   = m_r_last;
+    axi_rsp.aw_ready = m_aw_ready;
+    axi_rsp.w_ready  = m_w_ready;
+    axi_rsp.b_valid  = m_b_pending && !b_hold;
+    axi_rsp.b_resp   = m_b_resp;
+  end
+
+  function automatic bit chance(int percent);
+    return $urandom_range(0, 99) < percent;
+  endfunction
+
+  // Read channel
+  bit rd_active;
+  logic [63:0] rd_addr;
+  int rd_beat;
+  int rd_error_beat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_active = 1'b0;
+      m_ar_ready <= 1'b0;
+      m_r_valid  <= 1'b0;
+      m_r_data   <= '0;
+      m_r_resp   <= '0;
+      m_r_last   <= 1'b0;
+    end else begin
+      if (axi_req.ar_valid && rd_active) begin
+        check(1'b0, "second read burst while one is outstanding");
+      end
+      if (axi_req.ar_valid && m_ar_ready) begin
+        check(
+            axi_req.ar.id == '0 && axi_req.ar.len == 8'd7 && axi_req.ar.size == 3'd3 &&
+              axi_req.ar.burst == 2'b01 && axi_req.ar.cache == 4'b0011 &&
+              axi_req.ar.addr[5:0] == '0,
+            $sformatf(
+            "AR attributes id %0d len %0d size %0d burst %0d cache %0d addr 0x%0h",
+            axi_req.ar.id,
+            axi_req.ar.len,
+            axi_req.ar.size,
+            axi_req.ar.burst,
+            axi_req.ar.cache,
+            axi_req.ar.addr
+            ));
+        rd_active = 1'b1;
+        rd_addr = axi_req.ar.addr;
+        rd_beat = 0;
+        rd_error_beat = read_error_beat;
+        read_error_beat = -1;
+        reads_seen++;
+      end
+      if (m_r_valid && axi_req.r_ready) begin
+        rd_beat++;
+        if (rd_beat == 8) begin
+          rd_active = 1'b0;
+        end
+      end
+      m_ar_ready <= !rd_active && chance(ready_percent);
+      if (m_r_valid && !axi_req.r_ready) begin
+        // hold the beat
+      end else if (rd_active && chance(ready_percent)) begin
+        m_r_valid <= 1'b1;
+        m_r_data  <= mem_read(rd_addr + 64'(8 * rd_beat));
+        m_r_resp  <= rd_beat == rd_error_beat ? 2'b10 : 2'b00;
+        m_r_last  <= rd_beat == 7;
+      end else begin
+        m_r_valid <= 1'b0;
+        m_r_last  <= 1'b0;
+      end
+    end
+  end
+
+  // Write channel
+  bit wr_active;
+  bit wr_error;
+  bit b_pending;
+  logic [63:0] wr_addr;
+  int wr_beat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_active = 1'b0;
+      b_pending = 1'b0;
+      m_aw_ready  <= 1'b0;
+      m_w_ready   <= 1'b0;
+      m_b_pending <= 1'b0;
+      m_b_resp    <= '0;
+    end else begin
+      if (axi_req.aw_valid && wr_active) begin
+        check(1'b0, "second write burst while one is outstanding");
+      end
+      if (axi_req.aw_valid && m_aw_ready) begin
+        check(
+            axi_req.aw.id == '0 && axi_req.aw.len == 8'd15 && axi_req.aw.size == 3'd3 &&
+              axi_req.aw.burst == 2'b01 && axi_req.aw.addr[6:0] == '0,
+            $sformatf(
+            "AW attributes id %0d len %0d size %0d burst %0d addr 0x%0h",
+            axi_req.aw.id,
+            axi_req.aw.len,
+            axi_req.aw.size,
+            axi_req.aw.burst,
+            axi_req.aw.addr
+            ));
+        wr_active = 1'b1;
+        wr_addr = axi_req.aw.addr;
+        wr_beat = 0;
+        wr_error = write_error_next;
+        write_error_next = 1'b0;
+      end
+      if (axi_req.w_valid && m_w_ready) begin
+        check(wr_active && !b_pending, "write data outside a burst");
+        check(axi_req.w.strb == 8'hFF, "WSTRB not all ones");
+        check(axi_req.w.last == (wr_beat == 15), $sformatf("WLAST on beat %0d", wr_beat));
+        mem[(wr_addr>>3)+64'(wr_beat)] = axi_req.w.data;
+        wr_beat++;
+        if (wr_beat == 16) begin
+          b_pending = 1'b1;
+        end
+      end
+      if (m_b_pending && !b_hold && axi_req.b_ready) begin
+        b_pending = 1'b0;
+        wr_active = 1'b0;
+        check_record(wr_addr, wr_error);
+      end
+      m_aw_ready  <= !wr_active && chance(ready_percent);
+      m_w_ready   <= wr_active && !b_pending && chance(ready_percent);
+      m_b_pending <= b_pending;
+      m_b_resp    <= wr_error ? 2'b10 : 2'b00;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Expected records
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [31:0] re_count_of(logic [7:0] symbols, logic [7:0] bundle_size,
+                                              logic [15:0] bundle_count);
+    return 32'(symbols) * 32'(bundle_size) * 32'(bundle_count);
+  endfunction
+
+  function automatic record_t expected_record(job_info_t info);
+    record_t expected;
+    expected = '0;
+    expected.index = info.index;
+    expected.tag = info.index[7:0];
+    if (info.code != ERR_NONE) begin
+      expected.status = info.code == ERR_AXI_READ ? 8'd2 : 8'd1;
+      expected.error_code = info.code;
+      return expected;
+    end
+    expected.status = info.aborted ? 8'd3 : 8'd0;
+    expected.re_count =
+        re_count_of(info.desc.symbols, info.desc.bundle_size, info.desc.bundle_count);
+    expected.input_saturations = info.input_saturations;
+    expected.output_saturations = info.output_saturations;
+    expected.zero_columns = info.zero_columns;
+    expected.framing_errors = info.framing_errors;
+    expected.tag_errors = info.tag_errors;
+    expected.flags[0] = info.framing_errors != 0;
+    expected.flags[1] = info.tag_errors != 0;
+    expected.flags[2] = info.input_saturations != 0;
+    expected.flags[3] = info.output_saturations != 0;
+    expected.flags[4] = info.zero_columns != 0;
+    if (info.desc.mode != 2) begin
+      for (int layer = 0; layer < int'(info.desc.layers); layer++) begin
+        expected.sinr_mean[layer] = info.sinr[layer];
+      end
+    end
+    return expected;
+  endfunction
+
+  function automatic void check_record(logic [63:0] addr, bit write_error);
+    record_t seen;
+    record_t expected;
+    job_info_t info;
+    longint elapsed;
+    int unsigned number;
+    for (int word = 0; word < 16; word++) begin
+      seen[64*word+:64] = mem_read(addr + 64'(8 * word));
+    end
+    check(addr == CplBase + 64'(cpl_prod) * 128, $sformatf(
+          "record at 0x%0h, expected slot %0d", addr, cpl_prod));
+    cpl_prod = (cpl_prod + 1 == cpl_size) ? 16'd0 : cpl_prod + 16'd1;
+    records_seen++;
+    if (write_error) begin
+      records_failed_write++;
+    end
+    if (record_order_q.size() == 0) begin
+      check(1'b0, $sformatf("unexpected record of index %0d", seen.index));
+      return;
+    end
+    number = record_order_q.pop_front();
+    info = jobs[number];
+    expected = expected_record(info);
+    if (info.code == ERR_NONE) begin
+      elapsed = longint'(info.done_cycle) - longint'(info.start_cycle);
+      check(
+          longint'(seen.cycles) + longint'(CycleSlack) >= elapsed &&
+              longint'(seen.cycles) <= elapsed + longint'(CycleSlack),
+          $sformatf("job %0d cycles %0d, expected about %0d", number, seen.cycles, elapsed));
+      expected.cycles = seen.cycles;
+    end
+    check(seen == expected, $sformatf(
+          "record of job %0d (index %0d)\n  seen     %h\n  expected %h",
+          number,
+          info.index,
+          seen,
+          expected
+          ));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Datapath stand-in: job slots, statistics, done and tag monitors
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int unsigned number;
+    int unsigned slot;
+  } pending_done_t;
+
+  // A start-of-job beat at an input: job -1 is a stray beat of some other tag
+  typedef struct {
+    longint unsigned due;
+    int stream;
+    logic [TAG_W-1:0] tag;
+    int number;
+  } sof_event_t;
+
+  pending_done_t done_q[$];
+  sof_event_t sof_q[$];
+  bit done_hold;
+  logic [NUM_SLOTS-1:0] slot_valid_q;
+
+  // Beats of one stream come in job order, so each stream keeps its last scheduled cycle
+  longint unsigned stream_due[3];
+
+  function automatic longint unsigned schedule(logic [1:0] stream, longint unsigned due);
+    if (due <= stream_due[stream]) begin
+      due = stream_due[stream] + 1;
+    end
+    stream_due[stream] = due;
+    return due;
+  endfunction
+
+  // First beat of a job, either after its load or ahead of it, and a second beat on another
+  // stream. Now and then a stray beat of another tag comes first, as the ingress would drop it.
+  function automatic void make_events(int unsigned number, int unsigned delay);
+    logic [1:0] stream;
+    logic [1:0] other;
+    longint unsigned first;
+    logic [TAG_W-1:0] tag;
+    stream = 2'($urandom_range(0, 2));
+    other = stream == 2'd2 ? 2'd0 : stream + 2'd1;
+    tag = jobs[number].index[7:0];
+    if (chance(20)) begin
+      sof_q.push_back('{schedule(stream, cycle), int'(stream), tag ^ 8'h80, -1});
+    end
+    first = schedule(stream, cycle + longint'(delay));
+    sof_q.push_back('{first, int'(stream), tag, number});
+    sof_q.push_back('{schedule(other, first + longint'($urandom_range(1, 40))), int'(other), tag,
+                    number});
+    jobs[number].events_made = 1'b1;
+  endfunction
+
+  function automatic job_t expected_job(job_info_t info);
+    job_t  expected;
+    // Reserved descriptor fields reach no job parameter
+    /* verilator lint_off UNUSEDSIGNAL */
+    desc_t desc;
+    /* verilator lint_on UNUSEDSIGNAL */
+    desc = info.desc;
+    expected = '0;
+    expected.valid = 1'b1;
+    expected.tag = info.index[7:0];
+    expected.index = info.index;
+    expected.mode = mode_e'(desc.mode);
+    expected.out_symbols = desc.out_symbols;
+    expected.layers = 5'(desc.layers);
+    expected.iterations = 4'(desc.iterations);
+    expected.antennas = desc.antennas == 16 ? ANT_16 : desc.antennas == 32 ? ANT_32 : ANT_64;
+    expected.bundle_size = 4'(desc.bundle_size);
+    expected.symbols = 5'(desc.symbols);
+    expected.first_bundle = 9'(desc.first_bundle);
+    expected.bundle_count = 10'(desc.bundle_count);
+    expected.subcarriers = 12'(32'(desc.bundle_size) * 32'(desc.bundle_count));
+    expected.re_count = re_count_of(desc.symbols, desc.bundle_size, desc.bundle_count);
+    expected.e_ref = desc.e_ref;
+    expected.reg_mant = desc.reg_mant;
+    expected.reg_exp = desc.reg_exp;
+    expected.inv_reg_mant = desc.inv_reg_mant;
+    expected.inv_reg_exp = desc.inv_reg_exp;
+    expected.inv_re_count = desc.inv_re_count;
+    expected.modulation = desc.modulation;
+    expected.llr_scale = desc.llr_scale;
+    expected.amp_target = desc.amp_target;
+    expected.bit_order = info.bit_order;
+    return expected;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+      done_valid   <= 1'b0;
+      done         <= '0;
+      sof_valid    <= '0;
+      sof_tag      <= '0;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        ingress_stats[slot] <= '0;
+        output_stats[slot]  <= '0;
+        zero_columns[slot]  <= '0;
+      end
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        slot_valid_q[slot] <= job[slot].valid;
+
+        // The units clear their statistics while the slot is not valid
+        if (!job[slot].valid) begin
+          ingress_stats[slot] <= '0;
+          output_stats[slot]  <= '0;
+          zero_columns[slot]  <= '0;
+        end
+
+        // A new job in the slot
+        if (job[slot].valid && !slot_valid_q[slot]) begin
+          if (accept_q.size() == 0) begin
+            check(1'b0, $sformatf("unexpected job in slot %0d", slot));
+          end else begin
+            int unsigned number;
+            number = accept_q.pop_front();
+            check(slot == int'(slot_expected), $sformatf(
+                  "job %0d loaded into slot %0d", number, slot));
+            slot_expected = 1 - slot_expected;
+            check(job[slot] == expected_job(jobs[number]), $sformatf(
+                  "slot %0d parameters of job %0d\n  seen     %h\n  expected %h",
+                  slot,
+                  number,
+                  job[slot],
+                  expected_job(
+                      jobs[number]
+                  )
+                  ));
+            ingress_stats[slot].input_saturations <= jobs[number].input_saturations;
+            ingress_stats[slot].framing_errors <= jobs[number].framing_errors;
+            ingress_stats[slot].tag_errors <= jobs[number].tag_errors;
+            output_stats[slot].output_saturations <= jobs[number].output_saturations;
+            output_stats[slot].sinr_mean <= jobs[number].sinr;
+            zero_columns[slot] <= jobs[number].zero_columns;
+            done_q.push_back('{number, slot});
+            if (!jobs[number].events_made) begin
+              make_events(number, $urandom_range(1, 12));
+            end
+            if (accept_q.size() != 0 && jobs[accept_q[0]].early &&
+                !jobs[accept_q[0]].events_made) begin
+              make_events(accept_q[0], $urandom_range(1, 4));
+            end
+          end
+        end
+      end
+
+      // Start-of-job beats, one per stream and cycle
+      begin
+        logic [2:0] busy;
+        sof_event_t later[$];
+        busy = '0;
+        later.delete();
+        sof_valid <= '0;
+        while (sof_q.size() != 0) begin
+          sof_event_t head;
+          head = sof_q.pop_front();
+          if (head.due > cycle || busy[head.stream]) begin
+            later.push_back(head);
+          end else begin
+            busy[head.stream] = 1'b1;
+            sof_valid[head.stream] <= 1'b1;
+            sof_tag[head.stream]   <= head.tag;
+            if (head.number >= 0 && jobs[head.number].start_cycle == 0) begin
+              jobs[head.number].start_cycle = cycle;
+            end
+          end
+        end
+        sof_q = later;
+      end
+
+      // Last output beat, in job order
+      done_valid <= 1'b0;
+      if (done_q.size() != 0 && !done_hold && jobs[done_q[0].number].start_cycle != 0 &&
+          cycle >= jobs[done_q[0].number].start_cycle + longint'(jobs[done_q[0].number].delay)) begin
+        pending_done_t head;
+        head = done_q.pop_front();
+        done_valid <= 1'b1;
+        done.slot <= SLOT_W'(head.slot);
+        done.aborted <= jobs[head.number].aborted;
+        done.re_count <= re_count_of(
+            jobs[head.number].desc.symbols,
+            jobs[head.number].desc.bundle_size,
+            jobs[head.number].desc.bundle_count
+        );
+        jobs[head.number].done_cycle = cycle;
+        check(done_ready, "done not ready");
+      end
+    end
+  end
+
+  // Tag monitors
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cancel_valid) begin
+        if (cancel_q.size() == 0) begin
+          check(1'b0, $sformatf("unexpected cancel of tag %0d", cancel_tag));
+        end else begin
+          logic [TAG_W-1:0] tag;
+          tag = cancel_q.pop_front();
+          check(cancel_tag == tag, $sformatf("cancel of tag %0d, expected %0d", cancel_tag, tag));
+        end
+      end
+      if (uncancel_valid) begin
+        if (uncancel_q.size() == 0) begin
+          check(1'b0, $sformatf("unexpected uncancel of tag %0d", uncancel_tag));
+        end else begin
+          logic [TAG_W-1:0] tag;
+          tag = uncancel_q.pop_front();
+          check(uncancel_tag == tag, $sformatf(
+                "uncancel of tag %0d, expected %0d", uncancel_tag, tag));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Descriptors
+  // ---------------------------------------------------------------------------
+
+  function automatic desc_t random_desc();
+    desc_t desc;
+    int unsigned count;
+    int unsigned part;
+    desc = '0;
+    for (int word = 0; word < 16; word++) begin
+      desc[32*word+:32] = $urandom();
+    end
+    desc.mode = 2'($urandom_range(0, 2));
+    desc.out_symbols = desc.mode == 2 ? 1'b0 : 1'($urandom_range(0, 1));
+    desc.layers = 8'($urandom_range(1, 16));
+    desc.iterations = 8'($urandom_range(1, 8));
+    case ($urandom_range(
+        0, 2
+    ))
+      0: desc.antennas = 8'd16;
+      1: desc.antennas = 8'd32;
+      default: desc.antennas = 8'd64;
+    endcase
+    desc.bundle_size = 8'($urandom_range(1, 12));
+    desc.symbols = 8'($urandom_range(1, 16));
+    part = desc.mode == 2 ? Cfg.num_bundles - SplitReset : SplitReset;
+    count = $urandom_range(1, part);
+    desc.bundle_count = 16'(count);
+    desc.first_bundle = 16'($urandom_range(0, part - count) + (desc.mode == 2 ? SplitReset : 0));
+    if (desc.reg_mant == 0) begin
+      desc.reg_mant = 16'd1;
+    end
+    return desc;
+  endfunction
+
+  function automatic void write_desc(logic [15:0] index, desc_t desc);
+    for (int word = 0; word < 8; word++) begin
+      mem[((DescBase+64'(index)*64)>>3)+64'(word)] = desc[64*word+:64];
+    end
+  endfunction
+
+  // Put a descriptor into the ring at the software producer index (DESC_PROD not written)
+  function automatic int unsigned post(desc_t desc, err_e code);
+    job_info_t info;
+    info.desc = desc;
+    info.index = desc_prod;
+    info.code = code;
+    info.aborted = 1'b0;
+    info.bit_order = bit_order_shadow;
+    info.input_saturations = chance(50) ? $urandom() : 32'd0;
+    info.framing_errors = chance(50) ? 16'($urandom()) : 16'd0;
+    info.tag_errors = chance(50) ? 16'($urandom()) : 16'd0;
+    info.output_saturations = chance(50) ? 16'($urandom()) : 16'd0;
+    info.zero_columns = chance(50) ? 16'($urandom()) : 16'd0;
+    for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+      info.sinr[layer] = $urandom();
+    end
+    // Every input beat of a job is taken before its last output beat
+    info.delay = $urandom_range(45, 160);
+    info.early = chance(40);
+    info.events_made = 1'b0;
+    info.start_cycle = 0;
+    info.done_cycle = 0;
+    jobs.push_back(info);
+    write_desc(desc_prod, desc);
+    record_order_q.push_back(jobs.size() - 1);
+    if (code == ERR_NONE) begin
+      accept_q.push_back(jobs.size() - 1);
+      uncancel_q.push_back(desc_prod[7:0]);
+    end else begin
+      cancel_q.push_back(desc_prod[7:0]);
+    end
+    desc_prod = (desc_prod + 1 == desc_size) ? 16'd0 : desc_prod + 16'd1;
+    return jobs.size() - 1;
+  endfunction
+
+  task automatic publish();
+    apb_write(REG_DESC_PROD, 32'(desc_prod));
+  endtask
+
+  task automatic wait_records(int unsigned count, int unsigned limit = 20000);
+    int unsigned waited;
+    waited = 0;
+    while (records_seen < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(records_seen >= count, $sformatf("%0d records written, expected %0d", records_seen, count
+          ));
+  endtask
+
+  task automatic wait_irq_bit(int unsigned irq_bit, int unsigned limit = 20000);
+    logic [31:0] status;
+    int unsigned tries;
+    tries = 0;
+    do begin
+      apb_read(REG_IRQ_STATUS, status);
+      tries++;
+    end while (!status[irq_bit] && tries < limit);
+    check(status[irq_bit], $sformatf("IRQ_STATUS bit %0d not raised", irq_bit));
+  endtask
+
+  task automatic consume_records();
+    apb_write(REG_CPL_CONS, 32'(cpl_prod));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset and ring setup
+  // ---------------------------------------------------------------------------
+
+  function automatic bit_order_table_t canonical_table();
+    bit_order_table_t table_value;
+    table_value = '0;
+    for (int modulation = 0; modulation < 4; modulation++) begin
+      for (int out_bit = 0; out_bit < 2 * (modulation + 1); out_bit++) begin
+        table_value[modulation][out_bit] = 8'((out_bit % 2) << 3 | (modulation - out_bit / 2));
+      end
+    end
+    return table_value;
+  endfunction
+
+  task automatic reset_block(int unsigned cycles = 4);
+    rst_n <= 1'b0;
+    apb_idle();
+    repeat (cycles) @(posedge clk);
+    jobs.delete();
+    record_order_q.delete();
+    accept_q.delete();
+    cancel_q.delete();
+    uncancel_q.delete();
+    done_q.delete();
+    sof_q.delete();
+    stream_due = '{0, 0, 0};
+    mem.delete();
+    desc_prod = 0;
+    cpl_prod = 0;
+    desc_size = 0;
+    cpl_size = 0;
+    records_seen = 0;
+    records_failed_write = 0;
+    reads_seen = 0;
+    slot_expected = 0;
+    read_error_beat = -1;
+    write_error_next = 1'b0;
+    b_hold = 1'b0;
+    done_hold = 1'b0;
+    bit_order_shadow = canonical_table();
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic setup_rings(logic [15:0] descs, logic [15:0] records);
+    desc_size = descs;
+    cpl_size  = records;
+    apb_write(REG_DESC_BASE_LO, DescBase[31:0]);
+    apb_write(REG_DESC_BASE_HI, DescBase[63:32]);
+    apb_write(REG_DESC_SIZE, 32'(descs));
+    apb_write(REG_CPL_BASE_LO, CplBase[31:0]);
+    apb_write(REG_CPL_BASE_HI, CplBase[63:32]);
+    apb_write(REG_CPL_SIZE, 32'(records));
+    apb_write(REG_IRQ_ENABLE, 32'h7);
+    apb_write(REG_CTRL, 32'h1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic test_reset_and_registers();
+    logic [31:0] rdata;
+    logic slverr;
+    bit low_in_reset;
+    logic [APB_ADDR_W-1:0] offsets[6];
+
+    // An access begun in reset is held by PREADY low
+    rst_n <= 1'b0;
+    apb_idle();
+    repeat (2) @(posedge clk);
+    apb_psel   <= 1'b1;
+    apb_paddr  <= REG_ID;
+    apb_pwrite <= 1'b0;
+    @(posedge clk);
+    apb_penable <= 1'b1;
+    low_in_reset = 1'b1;
+    repeat (3) begin
+      @(posedge clk);
+      low_in_reset &= !apb_rsp.pready;
+    end
+    check(low_in_reset, "PREADY high in reset");
+    // The engine sees the synchronized reset, so the access completes at the first edge after it
+    rst_n <= 1'b1;
+    @(posedge clk);
+    check(apb_rsp.pready && apb_rsp.prdata == LDG_ID_VALUE && !apb_rsp.pslverr,
+          "access held over reset not completed at the first edge after it");
+    apb_psel <= 1'b0;
+    apb_penable <= 1'b0;
+    @(posedge clk);
+    reset_block();
+
+    // Reset values
+    expect_reg(REG_ID, LDG_ID_VALUE, "ID");
+    expect_reg(REG_CONFIG, {11'd288, 5'd16, 7'd64, 5'd16, 4'd8}, "CONFIG");
+    expect_reg(REG_CTRL, 0, "CTRL reset");
+    expect_reg(REG_STATUS, 0, "STATUS reset");
+    expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS reset");
+    expect_reg(REG_IRQ_ENABLE, 0, "IRQ_ENABLE reset");
+    expect_reg(REG_DESC_BASE_LO, 0, "DESC_BASE_LO reset");
+    expect_reg(REG_DESC_SIZE, 0, "DESC_SIZE reset");
+    expect_reg(REG_DESC_CONS, 0, "DESC_CONS reset");
+    expect_reg(REG_CPL_PROD, 0, "CPL_PROD reset");
+    expect_reg(REG_SPLIT, SplitReset, "SPLIT reset");
+    expect_reg(REG_ERROR_INFO, 0, "ERROR_INFO reset");
+    expect_reg(REG_JOBS_DONE, 0, "JOBS_DONE reset");
+    for (int word = 0; word < 8; word++) begin
+      expect_reg(REG_BIT_ORDER + APB_ADDR_W'(4 * word), bit_order_shadow[word/2][4*(word%2)+:4],
+                 $sformatf("BIT_ORDER word %0d reset", word));
+    end
+    check(!irq, "interrupt after reset");
+    check(split == 9'(SplitReset), "split output after reset");
+
+    // Unmapped and misaligned offsets
+    offsets = '{12'h04C, 12'h0FC, 12'h120, 12'hFFC, 12'h001, 12'h106};
+    foreach (offsets[i]) begin
+      apb_transfer(1'b0, offsets[i], 0, 0, rdata, slverr);
+      check(slverr && rdata == 0, $sformatf(
+            "read of unmapped 0x%03h: slverr %0d data 0x%0h", offsets[i], slverr, rdata));
+      apb_transfer(1'b1, offsets[i], 32'hFFFF_FFFF, 4'hF, rdata, slverr);
+      check(slverr, $sformatf("write of unmapped 0x%03h without PSLVERR", offsets[i]));
+    end
+    apb_transfer(1'b1, REG_ID, 32'h1234_5678, 4'hF, rdata, slverr);
+    check(!slverr, "write of a read-only register answered with PSLVERR");
+    expect_reg(REG_ID, LDG_ID_VALUE, "ID after a write");
+
+    // Field widths, masks and byte strobes
+    apb_write(REG_DESC_BASE_LO, 32'hFFFF_FFFF);
+    expect_reg(REG_DESC_BASE_LO, 32'hFFFF_FFC0, "DESC_BASE_LO low bits");
+    apb_write(REG_CPL_BASE_LO, 32'hFFFF_FFFF);
+    expect_reg(REG_CPL_BASE_LO, 32'hFFFF_FF80, "CPL_BASE_LO low bits");
+    apb_write(REG_DESC_BASE_HI, 32'h1122_3344);
+    apb_write(REG_DESC_BASE_HI, 32'hAABB_CCDD, 4'b0010);
+    expect_reg(REG_DESC_BASE_HI, 32'h1122_CC44, "DESC_BASE_HI byte strobe");
+    apb_write(REG_DESC_SIZE, 32'hFFFF_FFFF);
+    expect_reg(REG_DESC_SIZE, 32'h0000_FFFF, "DESC_SIZE width");
+    apb_write(REG_SPLIT, 32'hFFFF_FFFF);
+    expect_reg(REG_SPLIT, 32'h0000_01FF, "SPLIT width");
+    check(split == 9'h1FF, "split output");
+    apb_write(REG_BIT_ORDER + 12'h8, 32'hFFFF_FFFF);
+    expect_reg(REG_BIT_ORDER + 12'h8, 32'h1F1F_1F1F, "BIT_ORDER reserved bits");
+    apb_write(REG_CTRL, 32'h1);
+    expect_reg(REG_CTRL, 32'h1, "CTRL.ENABLE");
+    apb_write(REG_DESC_CONS, 32'h5);
+    expect_reg(REG_DESC_CONS, 32'h0, "DESC_CONS written while enabled");
+    apb_write(REG_CTRL, 32'h0);
+    apb_write(REG_DESC_CONS, 32'h5);
+    expect_reg(REG_DESC_CONS, 32'h5, "DESC_CONS written while disabled");
+
+    // Abort with nothing in flight, interrupt enable and W1C
+    apb_write(REG_CTRL, 32'h2);
+    expect_reg(REG_CTRL, 32'h0, "CTRL.ABORT reads zero");
+    expect_reg(REG_IRQ_STATUS, 32'h4, "ABORT_DONE after an idle abort");
+    expect_reg(REG_STATUS, 32'h0, "STATUS after an idle abort");
+    check(!irq, "interrupt while disabled");
+    apb_write(REG_IRQ_ENABLE, 32'h4);
+    @(posedge clk);
+    check(irq, "interrupt not raised when enabled");
+    apb_write(REG_IRQ_STATUS, 32'h3);
+    expect_reg(REG_IRQ_STATUS, 32'h4, "W1C of other bits");
+    apb_write(REG_IRQ_STATUS, 32'h4);
+    expect_reg(REG_IRQ_STATUS, 32'h0, "W1C clear");
+    @(posedge clk);
+    check(!irq, "interrupt after W1C");
+  endtask
+
+  task automatic test_jobs(int unsigned count, logic [15:0] descs, logic [15:0] records,
+                           int unsigned burst);
+    int unsigned done_count;
+    reset_block();
+    setup_rings(descs, records);
+    done_count = 0;
+    while (done_count < count) begin
+      int unsigned now;
+      now = burst;
+      if (now > count - done_count) now = count - done_count;
+      for (int unsigned job_number = 0; job_number < now; job_number++) begin
+        void'(post(random_desc(), ERR_NONE));
+      end
+      publish();
+      done_count += now;
+      wait_records(done_count);
+      consume_records();
+    end
+    expect_reg(REG_JOBS_DONE, count, "JOBS_DONE");
+    expect_reg(REG_CPL_PROD, 32'(cpl_prod), "CPL_PROD");
+    expect_reg(REG_DESC_CONS, 32'(desc_prod), "DESC_CONS");
+    expect_reg(REG_STATUS, 0, "STATUS idle");
+    check(irq, "JOB_DONE interrupt");
+    check(accept_q.size() == 0 && done_q.size() == 0, "jobs left over");
+  endtask
+
+  // Three jobs: the third is fetched only after the first job's record is written
+  task automatic test_third_waits();
+    int unsigned reads_before;
+    reset_block();
+    setup_rings(8, 8);
+    done_hold = 1'b1;
+    for (int job_number = 0; job_number < 3; job_number++) begin
+      void'(post(random_desc(), ERR_NONE));
+    end
+    publish();
+    repeat (200) @(posedge clk);
+    check(reads_seen == 2, $sformatf("%0d descriptors fetched with both slots busy", reads_seen));
+    check(job[0].valid && job[1].valid, "two jobs in flight");
+    expect_reg(REG_STATUS, 32'h1, "STATUS.BUSY");
+    expect_reg(REG_DESC_CONS, 2, "DESC_CONS with both slots busy");
+    b_hold = 1'b1;
+    done_hold = 1'b0;
+    while (done_q.size() == 2) @(posedge clk);
+    repeat (100) @(posedge clk);
+    check(!job[0].valid, "slot 0 valid after done");
+    check(reads_seen == 2, "third descriptor fetched before the first record was written");
+    reads_before = reads_seen;
+    b_hold = 1'b0;
+    wait_records(3);
+    check(reads_seen == reads_before + 1, "third descriptor not fetched");
+  endtask
+
+  // Every descriptor check, each on its own and in err_e order
+  typedef struct {
+    err_e code;
+    int unsigned variant;
+  } fault_t;
+
+  task automatic test_descriptor_checks();
+    fault_t faults[$];
+    logic [31:0] rdata;
+
+    faults = '{
+        '{ERR_MODE, 0},
+        '{ERR_LAYERS, 0},
+        '{ERR_LAYERS, 1},
+        '{ERR_LAYERS, 2},
+        '{ERR_ITERATIONS, 0},
+        '{ERR_ITERATIONS, 1},
+        '{ERR_ANTENNAS, 0},
+        '{ERR_ANTENNAS, 1},
+        '{ERR_ANTENNAS, 2},
+        '{ERR_BUNDLE_SIZE, 0},
+        '{ERR_BUNDLE_SIZE, 1},
+        '{ERR_SYMBOLS, 0},
+        '{ERR_SYMBOLS, 1},
+        '{ERR_BUNDLE_RANGE, 0},
+        '{ERR_BUNDLE_RANGE, 1},
+        '{ERR_BUNDLE_RANGE, 2},
+        '{ERR_BUNDLE_RANGE, 3},
+        '{ERR_BUNDLE_RANGE, 4},
+        '{ERR_REGULARIZER, 0},
+        '{ERR_REGULARIZER, 1},
+        '{ERR_OUTPUT, 0},
+        '{ERR_LAYERS, 3},
+        '{ERR_ANTENNAS, 3}
+    };
+    reset_block();
+    setup_rings(64, 64);
+
+    foreach (faults[i]) begin
+      desc_t desc;
+      logic [15:0] index;
+      desc = random_desc();
+      case (faults[i].code)
+        ERR_MODE: desc.mode = 2'd3;
+        ERR_LAYERS: begin
+          case (faults[i].variant)
+            0: desc.layers = 8'd0;
+            1: desc.layers = 8'd17;
+            2: desc.layers = 8'd255;
+            default: begin
+              // Later faults too: the first in err_e order is reported
+              desc.layers   = 8'd0;
+              desc.symbols  = 8'd0;
+              desc.reg_mant = 16'd0;
+            end
+          endcase
+        end
+        ERR_ITERATIONS: desc.iterations = faults[i].variant == 0 ? 8'd0 : 8'd9;
+        ERR_ANTENNAS: begin
+          case (faults[i].variant)
+            0: desc.antennas = 8'd0;
+            1: desc.antennas = 8'd48;
+            2: desc.antennas = 8'd128;
+            default: begin
+              desc.antennas = 8'd8;
+              desc.bundle_size = 8'd13;
+              desc.bundle_count = 16'd0;
+            end
+          endcase
+        end
+        ERR_BUNDLE_SIZE: desc.bundle_size = faults[i].variant == 0 ? 8'd0 : 8'd13;
+        ERR_SYMBOLS: desc.symbols = faults[i].variant == 0 ? 8'd0 : 8'd17;
+        ERR_BUNDLE_RANGE: begin
+          case (faults[i].variant)
+            0: desc.bundle_count = 16'd0;
+            1: begin
+              // Uplink past the split
+              desc.mode = 2'd0;
+              desc.first_bundle = 16'(SplitReset - 4);
+              desc.bundle_count = 16'd5;
+            end
+            2: begin
+              // Downlink below the split
+              desc.mode = 2'd2;
+              desc.out_symbols = 1'b0;
+              desc.first_bundle = 16'(SplitReset - 1);
+              desc.bundle_count = 16'd2;
+            end
+            3: begin
+              // Downlink past the end of the buffer
+              desc.mode = 2'd2;
+              desc.out_symbols = 1'b0;
+              desc.first_bundle = 16'(Cfg.num_bundles - 3);
+              desc.bundle_count = 16'd4;
+            end
+            default: begin
+              desc.mode = 2'd2;
+              desc.out_symbols = 1'b0;
+              desc.first_bundle = 16'hFFFF;
+              desc.bundle_count = 16'd2;
+            end
+          endcase
+        end
+        ERR_REGULARIZER: begin
+          desc.mode = faults[i].variant == 0 ? 2'd0 : 2'd2;
+          desc.out_symbols = 1'b0;
+          desc.reg_mant = 16'd0;
+          desc.first_bundle = faults[i].variant == 0 ? 16'd0 : 16'(SplitReset);
+          desc.bundle_count = 16'd1;
+        end
+        ERR_OUTPUT: begin
+          desc.mode = 2'd2;
+          desc.out_symbols = 1'b1;
+          desc.first_bundle = 16'(SplitReset);
+          desc.bundle_count = 16'd1;
+        end
+        default: ;
+      endcase
+      index = desc_prod;
+      void'(post(desc, faults[i].code));
+      publish();
+      wait_records(records_seen + 1);
+      expect_reg(REG_STATUS, 32'h2, $sformatf("HALTED after fault %0d", i));
+      expect_reg(REG_ERROR_INFO, {index, 8'd0, 8'(faults[i].code)}, $sformatf(
+                 "ERROR_INFO after fault %0d", i));
+      expect_reg(REG_DESC_CONS, 32'(index), $sformatf("DESC_CONS after fault %0d", i));
+      apb_read(REG_IRQ_STATUS, rdata);
+      check(rdata[IRQ_ERROR], $sformatf("IRQ ERROR after fault %0d", i));
+      apb_write(REG_IRQ_STATUS, 32'h7);
+
+      // Step past it and restart
+      apb_write(REG_DESC_CONS, 32'(desc_prod));
+      apb_write(REG_CTRL, 32'h5);
+      expect_reg(REG_STATUS, 32'h0, $sformatf("STATUS after restart %0d", i));
+      consume_records();
+    end
+
+    // Legal corner values right at each limit
+    begin
+      desc_t desc;
+      desc = random_desc();
+      desc.mode = 2'd1;
+      desc.reg_mant = 16'd0;
+      desc.layers = 8'd16;
+      desc.iterations = 8'd8;
+      desc.bundle_size = 8'd12;
+      desc.symbols = 8'd16;
+      desc.first_bundle = 16'd0;
+      desc.bundle_count = 16'(SplitReset);
+      void'(post(desc, ERR_NONE));
+      desc = random_desc();
+      desc.mode = 2'd2;
+      desc.out_symbols = 1'b0;
+      desc.layers = 8'd1;
+      desc.iterations = 8'd1;
+      desc.bundle_size = 8'd1;
+      desc.symbols = 8'd1;
+      desc.first_bundle = 16'(SplitReset);
+      desc.bundle_count = 16'(Cfg.num_bundles - SplitReset);
+      void'(post(desc, ERR_NONE));
+      publish();
+      wait_records(records_seen + 2);
+      expect_reg(REG_STATUS, 32'h0, "STATUS after legal corners");
+    end
+  endtask
+
+  // A rejected descriptor's record follows the records of the jobs before it
+  task automatic test_error_order();
+    reset_block();
+    setup_rings(16, 16);
+    void'(post(random_desc(), ERR_NONE));
+    void'(post(random_desc(), ERR_NONE));
+    begin
+      desc_t desc;
+      desc = random_desc();
+      desc.iterations = 8'd0;
+      void'(post(desc, ERR_ITERATIONS));
+    end
+    void'(post(random_desc(), ERR_NONE));
+    jobs[0].delay = 300;
+    publish();
+    wait_records(3);
+    check(reads_seen == 3, $sformatf("%0d descriptors fetched past a rejected one", reads_seen));
+    expect_reg(REG_STATUS, 32'h2, "HALTED after the rejected descriptor");
+    apb_write(REG_DESC_CONS, 32'h3);
+    apb_write(REG_CTRL, 32'h5);
+    wait_records(4);
+    expect_reg(REG_JOBS_DONE, 4, "JOBS_DONE with an error record");
+  endtask
+
+  // Completion ring full: with two entries only one record fits until software consumes it
+  task automatic test_cpl_full();
+    int unsigned reads_before;
+    reset_block();
+    setup_rings(8, 2);
+    for (int job_number = 0; job_number < 3; job_number++) begin
+      void'(post(random_desc(), ERR_NONE));
+    end
+    publish();
+    wait_records(1);
+    while (done_q.size() != 0 || accept_q.size() != 0) @(posedge clk);
+    repeat (300) @(posedge clk);
+    check(records_seen == 1, "record written into a full completion ring");
+    expect_reg(REG_CPL_PROD, 1, "CPL_PROD while full");
+    check(!job[0].valid && !job[1].valid, "slots still valid after done");
+    reads_before = reads_seen;
+    check(reads_before == 3, $sformatf("%0d descriptors fetched", reads_before));
+    consume_records();
+    wait_records(2);
+    repeat (300) @(posedge clk);
+    check(records_seen == 2, "second record written into a full ring");
+    expect_reg(REG_STATUS, 32'h1, "BUSY while a record waits");
+    consume_records();
+    wait_records(3);
+    consume_records();
+    expect_reg(REG_CPL_PROD, 1, "CPL_PROD after wrap");
+    expect_reg(REG_STATUS, 32'h0, "STATUS idle");
+  endtask
+
+  // AXI4 error responses on a descriptor read and on a record write
+  task automatic test_axi_errors();
+    logic [31:0] rdata;
+    reset_block();
+    setup_rings(8, 8);
+
+    // Read error on one beat of the second descriptor
+    void'(post(random_desc(), ERR_NONE));
+    void'(post(random_desc(), ERR_AXI_READ));
+    read_error_beat = -1;
+    publish();
+    while (reads_seen < 1) @(posedge clk);
+    read_error_beat = 5;
+    wait_records(2);
+    expect_reg(REG_STATUS, 32'h2, "HALTED after a read error");
+    expect_reg(REG_ERROR_INFO, {16'd1, 8'd0, 8'(ERR_AXI_READ)}, "ERROR_INFO after a read error");
+    expect_reg(REG_DESC_CONS, 1, "DESC_CONS after a read error");
+    apb_write(REG_IRQ_STATUS, 32'h7);
+
+    // Refetch the same descriptor after restart, now without error
+    desc_prod = 1;
+    void'(post(jobs[1].desc, ERR_NONE));
+    apb_write(REG_CTRL, 32'h5);
+    wait_records(3);
+
+    // Write error on the next record
+    void'(post(random_desc(), ERR_NONE));
+    void'(post(random_desc(), ERR_NONE));
+    write_error_next = 1'b1;
+    jobs[$].delay = 400;
+    apb_write(REG_IRQ_STATUS, 32'h7);
+    publish();
+    wait_records(4);
+    repeat (10) @(posedge clk);
+    expect_reg(REG_CPL_PROD, 4, "CPL_PROD advances past a failed record");
+    expect_reg(REG_JOBS_DONE, 4, "JOBS_DONE counts a record with a write error");
+    expect_reg(REG_ERROR_INFO, {16'd2, 8'd0, 8'(ERR_AXI_WRITE)}, "ERROR_INFO after a write error");
+    apb_read(REG_STATUS, rdata);
+    check(rdata[STATUS_HALTED], "HALTED after a write error");
+    apb_read(REG_IRQ_STATUS, rdata);
+    check(rdata[IRQ_ERROR] && rdata[IRQ_JOB_DONE], "IRQ after a write error");
+    apb_write(REG_IRQ_STATUS, 32'h7);
+    wait_records(5);
+    apb_read(REG_IRQ_STATUS, rdata);
+    check(rdata == 32'h1, "JOB_DONE alone after the job in flight");
+    check(records_failed_write == 1, "one failed record write");
+  endtask
+
+  // W1C of IRQ_STATUS in the very cycle a record response sets JOB_DONE
+  task automatic test_w1c_set_wins();
+    logic [31:0] rdata;
+    reset_block();
+    setup_rings(8, 8);
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    wait_records(1);
+    apb_read(REG_IRQ_STATUS, rdata);
+    check(rdata[IRQ_JOB_DONE], "JOB_DONE before the set-wins case");
+
+    b_hold = 1'b1;
+    ready_percent = 100;
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    while (!(m_b_pending && axi_req.b_ready)) @(posedge clk);
+    apb_psel    <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= 1'b1;
+    apb_paddr   <= REG_IRQ_STATUS;
+    apb_pwdata  <= 32'h1;
+    apb_pstrb   <= 4'hF;
+    @(posedge clk);
+    apb_penable <= 1'b1;
+    b_hold <= 1'b0;
+    @(posedge clk);
+    check(apb_rsp.pready && axi_rsp.b_valid && axi_req.b_ready, "W1C and event not in one cycle");
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+    @(posedge clk);
+    check(records_seen == 2, "record of the set-wins case");
+    expect_reg(REG_IRQ_STATUS, 32'h1, "JOB_DONE cleared in the cycle it was set");
+    apb_write(REG_IRQ_STATUS, 32'h1);
+    expect_reg(REG_IRQ_STATUS, 32'h0, "JOB_DONE clear");
+    ready_percent = 70;
+  endtask
+
+  // The bit-order table is copied at acceptance
+  task automatic test_bit_order_snapshot();
+    reset_block();
+    setup_rings(8, 8);
+    for (int word = 0; word < 8; word++) begin
+      logic [31:0] value;
+      value = $urandom() & 32'h1F1F_1F1F;
+      apb_write(REG_BIT_ORDER + APB_ADDR_W'(4 * word), value);
+      bit_order_shadow[word/2][4*(word%2)+:4] = value;
+    end
+    done_hold = 1'b1;
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    while (!job[0].valid) @(posedge clk);
+    apb_write(REG_BIT_ORDER, 32'h0101_0101);
+    repeat (3) @(posedge clk);
+    check(job[0].bit_order == jobs[0].bit_order, "slot bit order changed by a later write");
+    bit_order_shadow[0][3:0] = 32'h0101_0101;
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    done_hold = 1'b0;
+    wait_records(2);
+  endtask
+
+  // Abort: the fetch in flight completes and is dropped, jobs in flight get ABORTED records
+  task automatic test_abort();
+    logic [31:0] rdata;
+    int unsigned number;
+    reset_block();
+    setup_rings(8, 8);
+    done_hold = 1'b1;
+    number = post(random_desc(), ERR_NONE);
+    jobs[number].aborted = 1'b1;
+    cancel_q.push_back(jobs[number].index[7:0]);
+    void'(post(random_desc(), ERR_NONE));
+    ready_percent = 10;
+    publish();
+    while (!job[0].valid) @(posedge clk);
+    while (!rd_active) @(posedge clk);
+
+    // Abort while the second descriptor is being read
+    apb_write(REG_CTRL, 32'h3);
+    apb_read(REG_STATUS, rdata);
+    check(rdata[STATUS_ABORTING], "ABORTING after the abort write");
+    ready_percent = 70;
+    repeat (100) @(posedge clk);
+    check(!job[1].valid, "descriptor read during the abort was loaded");
+    expect_reg(REG_DESC_CONS, 1, "DESC_CONS after the dropped fetch");
+    done_hold = 1'b0;
+    wait_records(1);
+    wait_irq_bit(IRQ_ABORT_DONE);
+    apb_read(REG_STATUS, rdata);
+    check(!rdata[STATUS_ABORTING], "ABORTING after abort done");
+
+    // Fetching goes on from the dropped descriptor
+    wait_records(2);
+    expect_reg(REG_DESC_CONS, 2, "DESC_CONS after the refetch");
+    check(reads_seen == 3, $sformatf("%0d descriptor reads, expected 3", reads_seen));
+  endtask
+
+  // Reset in the middle of a record write, with the memory reset too, then a full job
+  task automatic test_reset_mid_traffic();
+    reset_block();
+    setup_rings(8, 8);
+    for (int job_number = 0; job_number < 3; job_number++) begin
+      void'(post(random_desc(), ERR_NONE));
+    end
+    publish();
+    while (!(wr_active && wr_beat >= 3)) @(posedge clk);
+    reset_block(3);
+    expect_reg(REG_STATUS, 0, "STATUS after reset");
+    expect_reg(REG_CPL_PROD, 0, "CPL_PROD after reset");
+    check(!job[0].valid && !job[1].valid, "job slots after reset");
+    test_jobs_after_reset();
+  endtask
+
+  task automatic test_jobs_after_reset();
+    setup_rings(8, 8);
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    wait_records(1);
+    expect_reg(REG_JOBS_DONE, 1, "JOBS_DONE after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    void'($urandom(Seed));
+    passed = 0;
+    failed = 0;
+    ready_percent = 70;
+    done_hold = 1'b0;
+    b_hold = 1'b0;
+    read_error_beat = -1;
+    write_error_next = 1'b0;
+    apb_idle();
+    done_valid = 1'b0;
+    rst_n = 1'b1;
+    #0.2 rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+
+    $display("engine: reset and registers");
+    test_reset_and_registers();
+    $display("engine: single job");
+    test_jobs(1, 4, 4, 1);
+    $display("engine: back-to-back jobs");
+    test_jobs(24, 64, 64, 12);
+    $display("engine: ring wrap");
+    test_jobs(11, 3, 3, 2);
+    $display("engine: third job waits for the first record");
+    test_third_waits();
+    $display("engine: descriptor checks");
+    test_descriptor_checks();
+    $display("engine: error record order");
+    test_error_order();
+    $display("engine: completion ring full");
+    test_cpl_full();
+    $display("engine: AXI error responses");
+    test_axi_errors();
+    $display("engine: W1C against a new event");
+    test_w1c_set_wins();
+    $display("engine: bit-order snapshot");
+    test_bit_order_snapshot();
+    $display("engine: abort");
+    test_abort();
+    $display("engine: reset in mid-traffic");
+    test_reset_mid_traffic();
+
+    repeat (20) @(posedge clk);
+    check(record_order_q.size() == 0, $sformatf("%0d records missing", record_order_q.size()));
+    check(cancel_q.size() == 0 && uncancel_q.size() == 0, "tag pulses missing");
+    $display("engine: %0d passed, %0d failed", passed, failed);
+    if (failed == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL");
+      $fatal(1, "engine: test failed");
+    end
+  end
+
+  // Watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("engine: watchdog expired after %0d cycles", WatchdogCycles);
+    $display("FAIL");
+    $fatal(1, "engine: watchdog");
+  end
+
+endmodule
+/* verilator lint_on BLKSEQ */

@@ -1,0 +1,634 @@
+// Job engine: registers, descriptor ring, job slots and completion records.
+// While the ring is enabled and the next job slot is free we fetch the descriptor at
+// DESC_CONS, check it and load it into the slot (slots are used 0, 1, 0, 1 in descriptor
+// order). When the output side reports the job's last beat we take a copy of the slot's
+// statistics and clear the slot's valid, which also clears the units' own statistics. The slot
+// is loaded again only once the job's record has been written. Records leave in descriptor
+// order, a rejected descriptor's record after every earlier job's record.
+module ldg_job_engine #(
+    parameter ldg_pkg::ldg_cfg_t CFG = ldg_pkg::LDG_CFG_DEFAULT,
+    parameter type apb_req_t = ldg_pkg::apb_req_t,
+    parameter type apb_rsp_t = ldg_pkg::apb_rsp_t,
+    parameter type axi_req_t = ldg_pkg::axi_req_t,
+    parameter type axi_rsp_t = ldg_pkg::axi_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input apb_req_t apb_req_i,
+    output apb_rsp_t apb_rsp_o,
+    output axi_req_t axi_req_o,
+    input axi_rsp_t axi_rsp_i,
+    output logic irq_o,
+    output ldg_pkg::job_slots_t job_o,
+    input ldg_pkg::job_done_t done_i,
+    input logic done_valid_i,
+    output logic done_ready_o,
+    input ldg_pkg::ingress_stats_t [ldg_pkg::NUM_SLOTS-1:0] ingress_stats_i,
+    input ldg_pkg::output_stats_t [ldg_pkg::NUM_SLOTS-1:0] output_stats_i,
+    input logic [15:0] zero_columns_i[ldg_pkg::NUM_SLOTS],
+    input logic [2:0] sof_valid_i,
+    input logic [2:0][ldg_pkg::TAG_W-1:0] sof_tag_i,
+    output logic cancel_valid_o,
+    output logic [ldg_pkg::TAG_W-1:0] cancel_tag_o,
+    output logic uncancel_valid_o,
+    output logic [ldg_pkg::TAG_W-1:0] uncancel_tag_o,
+    output logic [ldg_pkg::BUNDLE_W-1:0] split_o
+);
+
+  import ldg_pkg::*;
+
+  // Response IDs are not checked because the engine issues ID 0 only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2*AXI_ID_W-1:0] unused_ids;
+  assign unused_ids = {axi_rsp_i.b_id, axi_rsp_i.r_id};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  typedef enum logic [1:0] {
+    SLOT_EMPTY,
+    SLOT_ACTIVE,
+    SLOT_DONE
+  } slot_state_e;
+
+  // Start-of-job beats are watched on the received-vector, channel and layer-symbol streams
+  localparam int unsigned InputStreams = 3;
+
+  // Cycles from the output side's last beat to its done report
+  localparam logic [31:0] DoneLatency = 32'd0;
+
+  typedef struct packed {
+    logic [31:0] input_saturations;
+    logic [15:0] framing_errors;
+    logic [15:0] tag_errors;
+    logic [15:0] output_saturations;
+    logic [15:0] zero_columns;
+    logic [MAX_LAYERS-1:0][31:0] sinr_mean;
+  } job_stats_t;
+
+  // Registers
+  logic enable;
+  logic abort;
+  logic restart;
+  logic busy;
+  logic halted_q;
+  logic aborting_q;
+  logic [AXI_ADDR_W-1:0] desc_base;
+  logic [15:0] desc_size;
+  logic [15:0] desc_prod;
+  logic [15:0] desc_cons;
+  logic desc_cons_load;
+  logic [15:0] desc_cons_value;
+  logic [AXI_ADDR_W-1:0] cpl_base;
+  logic [15:0] cpl_size;
+  logic [15:0] cpl_prod;
+  logic [15:0] cpl_cons;
+  logic cpl_prod_advance;
+  logic jobs_done_advance;
+  logic error_valid;
+  err_e error_code;
+  logic [15:0] error_index;
+  logic [IRQ_W-1:0] irq_set;
+  logic [BUNDLE_W-1:0] split;
+  bit_order_table_t bit_order;
+
+  ldg_regs #(
+      .CFG      (CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_regs (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .apb_req_i          (apb_req_i),
+      .apb_rsp_o          (apb_rsp_o),
+      .irq_o              (irq_o),
+      .enable_o           (enable),
+      .abort_o            (abort),
+      .restart_o          (restart),
+      .busy_i             (busy),
+      .halted_i           (halted_q),
+      .aborting_i         (aborting_q),
+      .desc_base_o        (desc_base),
+      .desc_size_o        (desc_size),
+      .desc_prod_o        (desc_prod),
+      .desc_cons_o        (desc_cons),
+      .desc_cons_load_i   (desc_cons_load),
+      .desc_cons_value_i  (desc_cons_value),
+      .cpl_base_o         (cpl_base),
+      .cpl_size_o         (cpl_size),
+      .cpl_prod_o         (cpl_prod),
+      .cpl_cons_o         (cpl_cons),
+      .cpl_prod_advance_i (cpl_prod_advance),
+      .jobs_done_advance_i(jobs_done_advance),
+      .error_valid_i      (error_valid),
+      .error_code_i       (error_code),
+      .error_index_i      (error_index),
+      .irq_set_i          (irq_set),
+      .split_o            (split),
+      .bit_order_o        (bit_order)
+  );
+
+  assign split_o = split;
+
+  // Slot state
+  job_slots_t job_q;
+  slot_state_e slot_state_q[NUM_SLOTS];
+  logic [RE_COUNT_W-1:0] done_count_q[NUM_SLOTS];
+  logic done_aborted_q[NUM_SLOTS];
+  logic [31:0] cycles_q[NUM_SLOTS];
+  job_stats_t stats_q[NUM_SLOTS];
+  logic [SLOT_W-1:0] load_slot_q;
+  logic [SLOT_W-1:0] record_slot_q;
+
+  // Pending error record of a rejected descriptor
+  logic error_pending_q;
+  status_e error_status_q;
+  err_e error_code_q;
+  logic [15:0] error_index_q;
+
+  // Descriptor fetch
+  logic fetch_req_valid;
+  logic fetch_req_ready;
+  logic [AXI_ADDR_W-1:0] fetch_addr;
+  logic [15:0] fetch_index_q;
+  logic fetch_rsp_valid;
+  logic fetch_rsp_ready;
+  err_e fetch_rsp_code;
+  job_t fetch_rsp_job;
+  logic fetch_busy;
+  axi_ax_t ar;
+  logic ar_valid;
+  logic r_ready;
+
+  assign fetch_addr = desc_base + {42'd0, desc_cons, 6'd0};
+  assign fetch_req_valid = enable && !halted_q && !aborting_q && !error_pending_q &&
+      desc_cons != desc_prod && slot_state_q[load_slot_q] == SLOT_EMPTY;
+
+  ldg_desc_fetch #(
+      .CFG(CFG)
+  ) u_desc_fetch (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(fetch_req_valid),
+      .req_ready_o(fetch_req_ready),
+      .req_addr_i (fetch_addr),
+      .split_i    (split),
+      .ar_o       (ar),
+      .ar_valid_o (ar_valid),
+      .ar_ready_i (axi_rsp_i.ar_ready),
+      .r_data_i   (axi_rsp_i.r_data),
+      .r_resp_i   (axi_rsp_i.r_resp),
+      .r_last_i   (axi_rsp_i.r_last),
+      .r_valid_i  (axi_rsp_i.r_valid),
+      .r_ready_o  (r_ready),
+      .rsp_valid_o(fetch_rsp_valid),
+      .rsp_ready_i(fetch_rsp_ready),
+      .rsp_code_o (fetch_rsp_code),
+      .rsp_job_o  (fetch_rsp_job),
+      .busy_o     (fetch_busy)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_index_q <= '0;
+    end else if (fetch_req_valid && fetch_req_ready) begin
+      fetch_index_q <= desc_cons;
+    end
+  end
+
+  // Only one tag can be cancelled per cycle, so a rejected descriptor waits while an
+  // aborted job's done takes the cancel port.
+  logic done_fire;
+  logic done_cancel;
+
+  assign done_ready_o = 1'b1;
+  assign done_fire = done_valid_i && slot_state_q[done_i.slot] == SLOT_ACTIVE;
+  assign done_cancel = done_fire && done_i.aborted;
+  assign fetch_rsp_ready = !done_cancel;
+
+  logic fetch_fire;
+  logic fetch_accept;
+  logic fetch_reject;
+
+  assign fetch_fire = fetch_rsp_valid && fetch_rsp_ready;
+  assign fetch_accept = fetch_fire && !aborting_q && fetch_rsp_code == ERR_NONE;
+  assign fetch_reject = fetch_fire && !aborting_q && fetch_rsp_code != ERR_NONE;
+
+  assign desc_cons_load = fetch_accept;
+  assign desc_cons_value = (17'(fetch_index_q) + 17'd1 >= 17'(desc_size)) ? 16'd0 :
+      fetch_index_q + 16'd1;
+
+  // Record write
+  logic record_req_valid;
+  logic record_req_ready;
+  logic [AXI_ADDR_W-1:0] record_addr;
+  record_t record;
+  logic record_rsp_valid;
+  logic record_rsp_error;
+  logic record_busy;
+  logic [15:0] cpl_next;
+  logic cpl_full;
+  logic job_record_ready;
+  logic error_record_ready;
+  logic writing_error_q;
+  logic [15:0] writing_index_q;
+  axi_ax_t aw;
+  logic aw_valid;
+  axi_w_t w;
+  logic w_valid;
+  logic b_ready;
+
+  assign cpl_next = (17'(cpl_prod) + 17'd1 >= 17'(cpl_size)) ? 16'd0 : cpl_prod + 16'd1;
+  assign cpl_full = cpl_next == cpl_cons;
+  assign job_record_ready = slot_state_q[record_slot_q] == SLOT_DONE;
+  assign error_record_ready = error_pending_q && slot_state_q[0] == SLOT_EMPTY &&
+      slot_state_q[1] == SLOT_EMPTY;
+  assign record_req_valid = !cpl_full && (job_record_ready || error_record_ready);
+  assign record_addr = cpl_base + {41'd0, cpl_prod, 7'd0};
+
+  // Record contents
+  job_stats_t record_stats;
+  logic record_uplink;
+  logic [LAYER_CNT_W-1:0] record_layers;
+
+  assign record_stats  = stats_q[record_slot_q];
+  assign record_uplink = job_q[record_slot_q].mode != MODE_DOWNLINK;
+  assign record_layers = job_q[record_slot_q].layers;
+
+  always_comb begin
+    record = '0;
+    if (job_record_ready) begin
+      record.index = job_q[record_slot_q].index;
+      record.tag = job_q[record_slot_q].tag;
+      record.status = done_aborted_q[record_slot_q] ? STATUS_ABORTED : STATUS_OK;
+      record.error_code = ERR_NONE;
+      record.re_count = done_count_q[record_slot_q];
+      record.input_saturations = record_stats.input_saturations;
+      record.output_saturations = record_stats.output_saturations;
+      record.zero_columns = record_stats.zero_columns;
+      record.framing_errors = record_stats.framing_errors;
+      record.tag_errors = record_stats.tag_errors;
+      record.cycles = cycles_q[record_slot_q];
+      record.flags[FLAG_FRAMING] = record_stats.framing_errors != '0;
+      record.flags[FLAG_TAG] = record_stats.tag_errors != '0;
+      record.flags[FLAG_INPUT_SAT] = record_stats.input_saturations != '0;
+      record.flags[FLAG_OUTPUT_SAT] = record_stats.output_saturations != '0;
+      record.flags[FLAG_ZERO_COLUMN] = record_stats.zero_columns != '0;
+      for (int unsigned layer = 0; layer < MAX_LAYERS; layer++) begin
+        if (record_uplink && LAYER_CNT_W'(layer) < record_layers) begin
+          record.sinr_mean[layer] = record_stats.sinr_mean[layer];
+        end
+      end
+    end else begin
+      record.index = error_index_q;
+      record.tag = error_index_q[TAG_W-1:0];
+      record.status = error_status_q;
+      record.error_code = error_code_q;
+    end
+  end
+
+  ldg_record_write #(
+      .CFG(CFG)
+  ) u_record_write (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_valid_i (record_req_valid),
+      .req_ready_o (record_req_ready),
+      .req_addr_i  (record_addr),
+      .req_record_i(record),
+      .aw_o        (aw),
+      .aw_valid_o  (aw_valid),
+      .aw_ready_i  (axi_rsp_i.aw_ready),
+      .w_o         (w),
+      .w_valid_o   (w_valid),
+      .w_ready_i   (axi_rsp_i.w_ready),
+      .b_resp_i    (axi_rsp_i.b_resp),
+      .b_valid_i   (axi_rsp_i.b_valid),
+      .b_ready_o   (b_ready),
+      .rsp_valid_o (record_rsp_valid),
+      .rsp_error_o (record_rsp_error),
+      .busy_o      (record_busy)
+  );
+
+  logic record_start;
+
+  assign record_start = record_req_valid && record_req_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writing_error_q <= 1'b0;
+      writing_index_q <= '0;
+    end else if (record_start) begin
+      writing_error_q <= !job_record_ready;
+      writing_index_q <= record.index;
+    end
+  end
+
+  // Record outcome
+  assign cpl_prod_advance = record_rsp_valid;
+  assign jobs_done_advance = record_rsp_valid;
+  assign error_valid = record_rsp_valid && (record_rsp_error || writing_error_q);
+  assign error_code = record_rsp_error ? ERR_AXI_WRITE : error_code_q;
+  assign error_index = writing_index_q;
+
+  // Abort waits for the fetch and the record in flight and for every job to be recorded
+  logic abort_done;
+
+  assign abort_done = aborting_q && !fetch_busy && !record_busy && !error_pending_q &&
+      slot_state_q[0] == SLOT_EMPTY && slot_state_q[1] == SLOT_EMPTY;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_JOB_DONE] = record_rsp_valid;
+    irq_set[IRQ_ERROR] = error_valid;
+    irq_set[IRQ_ABORT_DONE] = abort_done;
+  end
+
+  assign busy = fetch_busy || record_busy || error_pending_q || slot_state_q[0] != SLOT_EMPTY ||
+      slot_state_q[1] != SLOT_EMPTY;
+
+  // Ring control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halted_q        <= 1'b0;
+      aborting_q      <= 1'b0;
+      error_pending_q <= 1'b0;
+      error_status_q  <= STATUS_OK;
+      error_code_q    <= ERR_NONE;
+      error_index_q   <= '0;
+    end else begin
+      if (fetch_reject || (record_rsp_valid && record_rsp_error)) begin
+        halted_q <= 1'b1;
+      end else if (restart) begin
+        halted_q <= 1'b0;
+      end
+
+      if (abort) begin
+        aborting_q <= 1'b1;
+      end else if (abort_done) begin
+        aborting_q <= 1'b0;
+      end
+
+      if (fetch_reject) begin
+        error_pending_q <= 1'b1;
+        error_status_q  <= fetch_rsp_code == ERR_AXI_READ ? STATUS_AXI_ERROR : STATUS_MALFORMED;
+        error_code_q    <= fetch_rsp_code;
+        error_index_q   <= fetch_index_q;
+      end else if (record_rsp_valid && writing_error_q) begin
+        error_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Job slots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q         <= '0;
+      load_slot_q   <= '0;
+      record_slot_q <= '0;
+      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+        slot_state_q[slot]   <= SLOT_EMPTY;
+        done_count_q[slot]   <= '0;
+        done_aborted_q[slot] <= 1'b0;
+      end
+    end else begin
+      if (fetch_accept) begin
+        job_q[load_slot_q]           <= fetch_rsp_job;
+        job_q[load_slot_q].valid     <= 1'b1;
+        job_q[load_slot_q].tag       <= fetch_index_q[TAG_W-1:0];
+        job_q[load_slot_q].index     <= fetch_index_q;
+        job_q[load_slot_q].bit_order <= bit_order;
+        slot_state_q[load_slot_q]    <= SLOT_ACTIVE;
+        load_slot_q                  <= load_slot_q + SLOT_W'(1);
+      end
+
+      if (done_fire) begin
+        job_q[done_i.slot].valid    <= 1'b0;
+        slot_state_q[done_i.slot]   <= SLOT_DONE;
+        done_count_q[done_i.slot]   <= done_i.re_count;
+        done_aborted_q[done_i.slot] <= done_i.aborted;
+      end
+
+      if (record_rsp_valid && !writing_error_q) begin
+        slot_state_q[record_slot_q] <= SLOT_EMPTY;
+        record_slot_q               <= record_slot_q + SLOT_W'(1);
+      end
+    end
+  end
+
+  assign job_o = job_q;
+
+  // Statistics taken at the job's done, because the units clear theirs with the slot's valid
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+        stats_q[slot] <= '0;
+      end
+    end else if (done_fire) begin
+      stats_q[done_i.slot].input_saturations <= ingress_stats_i[done_i.slot].input_saturations;
+      stats_q[done_i.slot].framing_errors <= ingress_stats_i[done_i.slot].framing_errors;
+      stats_q[done_i.slot].tag_errors <= ingress_stats_i[done_i.slot].tag_errors;
+      stats_q[done_i.slot].output_saturations <= output_stats_i[done_i.slot].output_saturations;
+      stats_q[done_i.slot].zero_columns <= zero_columns_i[done_i.slot];
+      stats_q[done_i.slot].sinr_mean <= output_stats_i[done_i.slot].sinr_mean;
+    end
+  end
+
+  // Cycle count per slot, from the first accepted input beat to the last output beat. A
+  // start-of-job beat can be taken (and held by the ingress) before its descriptor has been
+  // accepted, so such a beat is stamped per stream and claimed when its job is loaded. Only the
+  // first beat of a tag is kept, so the stamp is the job's earliest.
+  logic [31:0] now_q;
+  logic [InputStreams-1:0] early_valid_q;
+  logic [TAG_W-1:0] early_tag_q[InputStreams];
+  logic [31:0] early_time_q[InputStreams];
+  logic [NUM_SLOTS-1:0] started_q;
+  logic [31:0] start_time_q[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] slot_hit;
+  logic [InputStreams-1:0] claimed;
+  logic [InputStreams-1:0] duplicate;
+  logic [InputStreams-1:0] load_match;
+  logic load_hit;
+  logic [31:0] load_time;
+  logic [TAG_W-1:0] load_tag;
+
+  assign load_tag = fetch_index_q[TAG_W-1:0];
+
+  always_comb begin
+    slot_hit = '0;
+    claimed  = '0;
+    for (int unsigned stream = 0; stream < InputStreams; stream++) begin
+      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (sof_valid_i[stream] && slot_state_q[slot] == SLOT_ACTIVE &&
+            sof_tag_i[stream] == job_q[slot].tag) begin
+          claimed[stream] = 1'b1;
+          slot_hit[slot]  = !started_q[slot];
+        end
+      end
+      if (sof_valid_i[stream] && fetch_accept && sof_tag_i[stream] == load_tag) begin
+        claimed[stream] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    duplicate = '0;
+    for (int unsigned stream = 0; stream < InputStreams; stream++) begin
+      for (int unsigned other = 0; other < InputStreams; other++) begin
+        if (early_valid_q[other] && early_tag_q[other] == sof_tag_i[stream]) begin
+          duplicate[stream] = 1'b1;
+        end
+        if (other < stream && sof_valid_i[other] && !claimed[other] &&
+            sof_tag_i[other] == sof_tag_i[stream]) begin
+          duplicate[stream] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    load_hit  = 1'b0;
+    load_time = now_q;
+    for (int unsigned stream = 0; stream < InputStreams; stream++) begin
+      load_match[stream] = early_valid_q[stream] && early_tag_q[stream] == load_tag;
+    end
+    for (int unsigned stream = InputStreams; stream > 0; stream--) begin
+      if (load_match[stream-1]) begin
+        load_hit  = 1'b1;
+        load_time = early_time_q[stream-1];
+      end
+    end
+    for (int unsigned stream = 0; stream < InputStreams; stream++) begin
+      if (sof_valid_i[stream] && sof_tag_i[stream] == load_tag) begin
+        load_hit = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q         <= '0;
+      early_valid_q <= '0;
+      started_q     <= '0;
+      for (int unsigned stream = 0; stream < InputStreams; stream++) begin
+        early_tag_q[stream]  <= '0;
+        early_time_q[stream] <= '0;
+      end
+      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+        start_time_q[slot] <= '0;
+        cycles_q[slot]     <= '0;
+      end
+    end else begin
+      now_q <= now_q + 32'd1;
+
+      // Loading claims the job's stamp, and a new beat on the same stream overrides the clear
+      if (fetch_accept) begin
+        started_q[load_slot_q]    <= load_hit;
+        start_time_q[load_slot_q] <= load_time;
+        for (int unsigned stream = 0; stream < InputStreams; stream++) begin
+          if (load_match[stream]) begin
+            early_valid_q[stream] <= 1'b0;
+          end
+        end
+      end
+
+      // Beats ahead of their job
+      for (int unsigned stream = 0; stream < InputStreams; stream++) begin
+        if (sof_valid_i[stream] && !claimed[stream]) begin
+          if (!duplicate[stream]) begin
+            early_valid_q[stream] <= 1'b1;
+            early_tag_q[stream]   <= sof_tag_i[stream];
+            early_time_q[stream]  <= now_q;
+          end else if (!(early_valid_q[stream] && early_tag_q[stream] == sof_tag_i[stream])) begin
+            early_valid_q[stream] <= 1'b0;
+          end
+        end
+      end
+
+      // Beats of loaded jobs
+      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (slot_hit[slot]) begin
+          started_q[slot]    <= 1'b1;
+          start_time_q[slot] <= now_q;
+        end
+      end
+
+      if (done_fire) begin
+        cycles_q[done_i.slot] <= started_q[done_i.slot] ?
+            now_q - start_time_q[done_i.slot] - DoneLatency : '0;
+      end
+    end
+  end
+
+  // Tag cancel on rejection or abort, uncancel on acceptance
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_valid_o   <= 1'b0;
+      cancel_tag_o     <= '0;
+      uncancel_valid_o <= 1'b0;
+      uncancel_tag_o   <= '0;
+    end else begin
+      cancel_valid_o   <= fetch_reject || done_cancel;
+      uncancel_valid_o <= fetch_accept;
+      if (done_cancel) begin
+        cancel_tag_o <= job_q[done_i.slot].tag;
+      end else if (fetch_reject) begin
+        cancel_tag_o <= fetch_index_q[TAG_W-1:0];
+      end
+      if (fetch_accept) begin
+        uncancel_tag_o <= fetch_index_q[TAG_W-1:0];
+      end
+    end
+  end
+
+  // AXI4 manager port
+  always_comb begin
+    axi_req_o          = '0;
+    axi_req_o.ar       = ar;
+    axi_req_o.ar_valid = ar_valid;
+    axi_req_o.r_ready  = r_ready;
+    axi_req_o.aw       = aw;
+    axi_req_o.aw_valid = aw_valid;
+    axi_req_o.w        = w;
+    axi_req_o.w_valid  = w_valid;
+    axi_req_o.b_ready  = b_ready;
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : gen_slot_assertions
+    assert property (@(posedge clk_i) disable iff (!rst_ni) job_q[slot].valid && $past(
+        job_q[slot].valid
+    ) |-> $stable(
+        job_q[slot]
+    ))
+    else $error("ldg_job_engine: job slot %0d changed while valid", slot);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        job_q[slot].valid == (slot_state_q[slot] == SLOT_ACTIVE))
+    else $error("ldg_job_engine: job slot %0d valid disagrees with its state", slot);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+        job_q[slot].valid
+    ) |=> !job_q[slot].valid)
+    else $error("ldg_job_engine: job slot %0d reloaded in the cycle after its job was done", slot);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_valid_i |-> slot_state_q[done_i.slot] == SLOT_ACTIVE)
+  else $error("ldg_job_engine: done for a slot without a job in flight");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_accept |-> slot_state_q[load_slot_q] == SLOT_EMPTY)
+  else $error("ldg_job_engine: job loaded into a busy slot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) error_pending_q |-> !fetch_req_valid)
+  else $error("ldg_job_engine: fetch while an error record is pending");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(cancel_valid_o && uncancel_valid_o && cancel_tag_o == uncancel_tag_o))
+  else $error("ldg_job_engine: one tag cancelled and uncancelled in the same cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_start |-> !cpl_full)
+  else $error("ldg_job_engine: record written into a full completion ring");
+`endif
+
+endmodule

@@ -1,0 +1,337 @@
+// Ladoga-MIMO top level.
+// The job engine loads checked jobs into two slots that every unit reads. Received vectors and
+// layer symbols pass the ingress to the dispatcher, which runs them on the lanes, and channel
+// columns go through the channel buffer into the lanes' column stores. Results return in order
+// through the reorder buffer to the output side. Every port ready and valid is held low until
+// the reset has passed the synchronizer.
+module ldg_top #(
+    parameter ldg_pkg::ldg_cfg_t CFG = ldg_pkg::LDG_CFG_DEFAULT,
+    parameter type apb_req_t = ldg_pkg::apb_req_t,
+    parameter type apb_rsp_t = ldg_pkg::apb_rsp_t,
+    parameter type axi_req_t = ldg_pkg::axi_req_t,
+    parameter type axi_rsp_t = ldg_pkg::axi_rsp_t,
+    parameter type wide_in_t = ldg_pkg::wide_in_t,
+    parameter type narrow_in_t = ldg_pkg::narrow_in_t,
+    parameter type narrow_out_t = ldg_pkg::narrow_out_t,
+    parameter type wide_out_t = ldg_pkg::wide_out_t
+) (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  apb_req_t    apb_req_i,
+    output apb_rsp_t    apb_rsp_o,
+    output axi_req_t    axi_req_o,
+    input  axi_rsp_t    axi_rsp_i,
+    input  wide_in_t    rx_i,
+    output logic        rx_tready_o,
+    input  wide_in_t    chan_i,
+    output logic        chan_tready_o,
+    input  narrow_in_t  sym_i,
+    output logic        sym_tready_o,
+    output narrow_out_t llr_o,
+    input  logic        llr_tready_i,
+    output wide_out_t   pre_o,
+    input  logic        pre_tready_i,
+    output logic        irq_o
+);
+
+  import ldg_pkg::*;
+
+  // Reset synchronizer
+  logic rst_n;
+
+  ldg_reset_sync #(
+      .STAGES(2)
+  ) u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // Port gating. While the synchronized reset is low every port ready and valid is held low,
+  // which covers rst_ni and the two edges after it rises. Inside, the units are in reset then,
+  // so nothing is taken from an input either.
+  apb_rsp_t apb_rsp;
+  axi_req_t axi_req;
+  logic rx_tready;
+  logic chan_tready;
+  logic sym_tready;
+  narrow_out_t llr;
+  wide_out_t pre;
+
+  always_comb begin
+    apb_rsp_o          = apb_rsp;
+    apb_rsp_o.pready   = apb_rsp.pready && rst_n;
+    axi_req_o          = axi_req;
+    axi_req_o.aw_valid = axi_req.aw_valid && rst_n;
+    axi_req_o.w_valid  = axi_req.w_valid && rst_n;
+    axi_req_o.b_ready  = axi_req.b_ready && rst_n;
+    axi_req_o.ar_valid = axi_req.ar_valid && rst_n;
+    axi_req_o.r_ready  = axi_req.r_ready && rst_n;
+    llr_o              = llr;
+    llr_o.tvalid       = llr.tvalid && rst_n;
+    pre_o              = pre;
+    pre_o.tvalid       = pre.tvalid && rst_n;
+  end
+
+  assign rx_tready_o   = rx_tready && rst_n;
+  assign chan_tready_o = chan_tready && rst_n;
+  assign sym_tready_o  = sym_tready && rst_n;
+
+  // Start-of-job beats taken at the inputs, for the cycle count of each job's record
+  logic [2:0] sof_valid;
+  logic [2:0][TAG_W-1:0] sof_tag;
+
+  assign sof_valid[0] = rx_i.tvalid && rx_tready_o && rx_i.tuser.sof;
+  assign sof_valid[1] = chan_i.tvalid && chan_tready_o && chan_i.tuser.sof;
+  assign sof_valid[2] = sym_i.tvalid && sym_tready_o && sym_i.tuser.sof;
+  assign sof_tag[0]   = rx_i.tuser.tag;
+  assign sof_tag[1]   = chan_i.tuser.tag;
+  assign sof_tag[2]   = sym_i.tuser.tag;
+
+  // Job engine
+  job_slots_t job;
+  job_done_t done;
+  logic done_valid;
+  logic done_ready;
+  ingress_stats_t [NUM_SLOTS-1:0] ingress_stats;
+  output_stats_t [NUM_SLOTS-1:0] output_stats;
+  logic [15:0] zero_columns[NUM_SLOTS];
+  logic cancel_valid;
+  logic [TAG_W-1:0] cancel_tag;
+  logic uncancel_valid;
+  logic [TAG_W-1:0] uncancel_tag;
+
+  // The split is checked against each descriptor inside the engine, and no other unit reads it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BUNDLE_W-1:0] split;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ldg_job_engine #(
+      .CFG      (CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_job_engine (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .apb_req_i       (apb_req_i),
+      .apb_rsp_o       (apb_rsp),
+      .axi_req_o       (axi_req),
+      .axi_rsp_i       (axi_rsp_i),
+      .irq_o           (irq_o),
+      .job_o           (job),
+      .done_i          (done),
+      .done_valid_i    (done_valid),
+      .done_ready_o    (done_ready),
+      .ingress_stats_i (ingress_stats),
+      .output_stats_i  (output_stats),
+      .zero_columns_i  (zero_columns),
+      .sof_valid_i     (sof_valid),
+      .sof_tag_i       (sof_tag),
+      .cancel_valid_o  (cancel_valid),
+      .cancel_tag_o    (cancel_tag),
+      .uncancel_valid_o(uncancel_valid),
+      .uncancel_tag_o  (uncancel_tag),
+      .split_o         (split)
+  );
+
+  // Ingress
+  re_t re;
+  logic re_valid;
+  logic re_ready;
+  column_write_t column;
+  logic column_valid;
+  logic column_ready;
+
+  ldg_ingress #(
+      .CFG        (CFG),
+      .wide_in_t  (wide_in_t),
+      .narrow_in_t(narrow_in_t)
+  ) u_ingress (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .job_i           (job),
+      .rx_i            (rx_i),
+      .rx_tready_o     (rx_tready),
+      .chan_i          (chan_i),
+      .chan_tready_o   (chan_tready),
+      .sym_i           (sym_i),
+      .sym_tready_o    (sym_tready),
+      .re_o            (re),
+      .re_valid_o      (re_valid),
+      .re_ready_i      (re_ready),
+      .col_o           (column),
+      .col_valid_o     (column_valid),
+      .col_ready_i     (column_ready),
+      .cancel_valid_i  (cancel_valid),
+      .cancel_tag_i    (cancel_tag),
+      .uncancel_valid_i(uncancel_valid),
+      .uncancel_tag_i  (uncancel_tag),
+      .stats_o         (ingress_stats)
+  );
+
+  // Channel buffer
+  fill_req_t fill_req;
+  logic fill_req_valid;
+  logic fill_req_ready;
+  fill_t fill;
+  table_write_t table_wr[CFG.num_lanes];
+  logic table_wr_valid[CFG.num_lanes];
+  logic table_wr_ready[CFG.num_lanes];
+  bundle_event_t written;
+  logic written_valid;
+  logic written_ready;
+  bundle_event_t bundle_ready;
+  logic bundle_ready_valid;
+  bundle_event_t close;
+  logic close_valid;
+
+  ldg_chan_buf #(
+      .CFG(CFG)
+  ) u_chan_buf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .job_i           (job),
+      .col_i           (column),
+      .col_valid_i     (column_valid),
+      .col_ready_o     (column_ready),
+      .fill_req_i      (fill_req),
+      .fill_req_valid_i(fill_req_valid),
+      .fill_req_ready_o(fill_req_ready),
+      .fill_o          (fill),
+      .table_wr_i      (table_wr),
+      .table_wr_valid_i(table_wr_valid),
+      .table_wr_ready_o(table_wr_ready),
+      .written_o       (written),
+      .written_valid_o (written_valid),
+      .written_ready_i (written_ready),
+      .ready_o         (bundle_ready),
+      .ready_valid_o   (bundle_ready_valid),
+      .close_i         (close),
+      .close_valid_i   (close_valid),
+      .zero_columns_o  (zero_columns)
+  );
+
+  // Dispatcher
+  pass_t pass[CFG.num_lanes];
+  logic rx_push[CFG.num_lanes];
+  column_t rx_data;
+  logic result_pop[CFG.num_lanes];
+  reorder_meta_t meta;
+  logic meta_valid;
+  logic credit;
+
+  ldg_dispatch #(
+      .CFG(CFG)
+  ) u_dispatch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .job_i           (job),
+      .re_i            (re),
+      .re_valid_i      (re_valid),
+      .re_ready_o      (re_ready),
+      .pass_o          (pass),
+      .rx_push_o       (rx_push),
+      .rx_data_o       (rx_data),
+      .res_pop_i       (result_pop),
+      .fill_req_o      (fill_req),
+      .fill_req_valid_o(fill_req_valid),
+      .fill_req_ready_i(fill_req_ready),
+      .fill_i          (fill),
+      .written_i       (written),
+      .written_valid_i (written_valid),
+      .written_ready_o (written_ready),
+      .ready_i         (bundle_ready),
+      .ready_valid_i   (bundle_ready_valid),
+      .close_o         (close),
+      .close_valid_o   (close_valid),
+      .meta_o          (meta),
+      .meta_valid_o    (meta_valid),
+      .credit_i        (credit)
+  );
+
+  // Lanes
+  result_t result[CFG.num_lanes];
+  logic result_valid[CFG.num_lanes];
+  logic result_ready[CFG.num_lanes];
+
+  for (genvar lane = 0; lane < CFG.num_lanes; lane++) begin : gen_lanes
+    ldg_lane #(
+        .CFG(CFG)
+    ) u_lane (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .lane_id_i       (LANE_W'(lane)),
+        .job_i           (job),
+        .pass_i          (pass[lane]),
+        .rx_push_i       (rx_push[lane]),
+        .rx_data_i       (rx_data),
+        .fill_i          (fill),
+        .table_wr_valid_o(table_wr_valid[lane]),
+        .table_wr_ready_i(table_wr_ready[lane]),
+        .table_wr_o      (table_wr[lane]),
+        .result_valid_o  (result_valid[lane]),
+        .result_ready_i  (result_ready[lane]),
+        .result_o        (result[lane])
+    );
+
+    assign result_pop[lane] = result_valid[lane] && result_ready[lane];
+  end
+
+  // Reorder buffer
+  release_t release_data;
+  logic release_valid;
+  logic release_ready;
+
+  ldg_reorder #(
+      .CFG(CFG)
+  ) u_reorder (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .res_i       (result),
+      .res_valid_i (result_valid),
+      .res_ready_o (result_ready),
+      .meta_i      (meta),
+      .meta_valid_i(meta_valid),
+      .rel_o       (release_data),
+      .rel_valid_o (release_valid),
+      .rel_ready_i (release_ready),
+      .credit_o    (credit)
+  );
+
+  // Output side
+  ldg_out #(
+      .CFG(CFG)
+  ) u_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .job_i       (job),
+      .rel_i       (release_data),
+      .rel_valid_i (release_valid),
+      .rel_ready_o (release_ready),
+      .llr_o       (llr),
+      .llr_tready_i(llr_tready_i),
+      .pre_o       (pre),
+      .pre_tready_i(pre_tready_i),
+      .done_o      (done),
+      .done_valid_o(done_valid),
+      .done_ready_i(done_ready),
+      .stats_o     (output_stats)
+  );
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge clk_i) !rst_n |-> !apb_rsp_o.pready && !rx_tready_o &&
+      !chan_tready_o && !sym_tready_o && !llr_o.tvalid && !pre_o.tvalid)
+  else $error("ldg_top: port ready or valid in reset");
+
+  assert property (@(posedge clk_i) !rst_n |-> !axi_req_o.aw_valid && !axi_req_o.w_valid &&
+      !axi_req_o.b_ready && !axi_req_o.ar_valid && !axi_req_o.r_ready)
+  else $error("ldg_top: AXI4 valid or ready in reset");
+
+  assert property (@(posedge clk_i) disable iff (!rst_n) done_valid |-> done_ready)
+  else $error("ldg_top: job done not taken");
+`endif
+
+endmodule
