@@ -68,11 +68,16 @@ lint: lint-tables
 	  $(SLANG) $(SLANG_FLAGS) -q -f $$build; \
 	done
 
-# Run every test, then fail if any failed
+# Run every test, TEST_JOBS at a time, then print each log in order and fail if any failed
+TEST_JOBS ?= 4
 test:
+	@mkdir -p $(BUILD_DIR)/logs
+	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory {} > $(BUILD_DIR)/logs/{}.log 2>&1; echo $$? > $(BUILD_DIR)/logs/{}.rc'
 	@passed=0; failed=0; failures=""; \
 	for target in $(TESTS); do \
-	  if $(MAKE) --no-print-directory $$target; then passed=$$((passed + 1)); \
+	  cat $(BUILD_DIR)/logs/$$target.log; \
+	  if [ "$$(cat $(BUILD_DIR)/logs/$$target.rc 2>/dev/null)" = 0 ]; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); failures="$$failures $$target"; fi; \
 	done; \
 	if [ -n "$$failures" ]; then echo "failed:$$failures"; fi; \

@@ -244,7 +244,9 @@ Completion record
 -----------------
 
 One record of 128 bytes is written per job, little-endian, into the
-completion ring, in descriptor order.
+completion ring, in descriptor order. Every count stops at its largest
+value instead of wrapping. A record with status 1 or 2 carries the index,
+tag, status and error code, and every other field is zero.
 
 .. list-table::
    :header-rows: 1
@@ -292,9 +294,9 @@ completion ring, in descriptor order.
    * - 28..31
      - cycles
      - ``c_last - c_first``, where c_first is the cycle in which the job's
-       first received-vector or layer-symbol beat is accepted and c_last the
-       cycle in which its last output beat is accepted (channel beats do not
-       start the count, because a slot's channel may be loaded long before)
+       first beat (its start-of-job beat) is accepted on any input stream,
+       channel columns included, and c_last the cycle in which its last
+       output beat is accepted
    * - 64..127
      - sinr_mean
      - per layer u at bytes 64+4u, the mean of rho_u over the job's REs,

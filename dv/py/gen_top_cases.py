@@ -1,0 +1,861 @@
+#!/usr/bin/env python3
+"""Write the Ladoga-MIMO top-level test cases and their index"""
+
+import argparse
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from ldg_stim import (  # noqa: E402
+    MAX_ANT,
+    MODE_BOX,
+    MODE_DOWNLINK,
+    MODE_MMSE,
+    Case,
+    Epoch,
+    Job,
+    canonical_bit_order,
+    fill_downlink_data,
+    fill_rayleigh,
+    fill_uplink_data,
+    mmse_gain,
+    rayleigh,
+    rng_of,
+    seed_of,
+    set_channel,
+    squares_decomposition,
+)
+
+# Cases small enough to keep in the repository
+COMMITTED = {
+    "up_recip_corners",
+    "box_recip_corners",
+    "up_full_scale_los",
+    "desc_n0_zero",
+    "tag_stray_beat",
+    "framing_early",
+    "framing_late",
+}
+
+DEFAULT_KNOBS = {"rx_gap": 10, "chan_gap": 10, "sym_gap": 10, "llr_bp": 10, "pre_bp": 10, "axi_latency": 4}
+
+CASES = {}
+
+
+def case(group="ci"):
+    def register(function):
+        CASES[function.__name__] = (group, function)
+        return function
+
+    return register
+
+
+def new_case(name, group, **knobs):
+    merged = dict(DEFAULT_KNOBS)
+    merged["seed"] = seed_of(name) & 0x7FFFFFFF
+    merged.update(knobs)
+    return Case(name=name, group=group, knobs=merged)
+
+
+def uplink(rng, index, snr_db=8.0, layer_gain=None, **fields):
+    job = Job(index=index, noise=10 ** (-snr_db / 10), **fields)
+    fill_rayleigh(job, rng, layer_gain)
+    fill_uplink_data(job, rng)
+    return job
+
+
+def downlink(rng, index, beta=0.05, **fields):
+    fields.setdefault("first_bundle", 144)
+    job = Job(index=index, mode=MODE_DOWNLINK, noise=beta, **fields)
+    fill_rayleigh(job, rng)
+    fill_downlink_data(job, rng)
+    return job
+
+
+def one_job_case(name, group, job_fields, knobs=None, maker=uplink):
+    result = new_case(name, group, **(knobs or {}))
+    rng = rng_of(name)
+    epoch = Epoch()
+    epoch.add(maker(rng, 0, **job_fields), rng)
+    result.epochs.append(epoch)
+    return result
+
+
+# Uplink MMSE, directed
+
+
+@case()
+def up_layers_1(name):
+    return one_job_case(name, "ci", dict(layers=1, iterations=3, bundle_size=4, bundle_count=3, symbols=2))
+
+
+@case()
+def up_layers_16(name):
+    modulation = [0, 1, 2, 3] * 4
+    return one_job_case(name, "ci", dict(layers=16, iterations=2, bundle_size=2, bundle_count=2, symbols=2,
+                                         modulation=modulation, snr_db=10.0))
+
+
+@case()
+def up_ant_16(name):
+    return one_job_case(name, "ci", dict(layers=4, iterations=2, antennas=16, bundle_size=3, bundle_count=2, symbols=2))
+
+
+@case()
+def up_ant_32(name):
+    return one_job_case(name, "ci", dict(layers=4, iterations=2, antennas=32, bundle_size=3, bundle_count=2, symbols=2))
+
+
+@case()
+def up_ant_64(name):
+    return one_job_case(name, "ci", dict(layers=4, iterations=2, antennas=64, bundle_size=3, bundle_count=2, symbols=2))
+
+
+def modulation_case(name, modulation, snr_db):
+    return one_job_case(name, "ci", dict(layers=4, iterations=3, bundle_size=3, bundle_count=2, symbols=2,
+                                         modulation=[modulation] * 16, snr_db=snr_db))
+
+
+@case()
+def up_mod_qpsk(name):
+    return modulation_case(name, 0, -3.0)
+
+
+@case()
+def up_mod_16qam(name):
+    return modulation_case(name, 1, 2.0)
+
+
+@case()
+def up_mod_64qam(name):
+    return modulation_case(name, 2, 8.0)
+
+
+@case()
+def up_mod_256qam(name):
+    return modulation_case(name, 3, 14.0)
+
+
+@case()
+def up_iter_1(name):
+    return one_job_case(name, "ci", dict(layers=6, iterations=1, bundle_size=3, bundle_count=2, symbols=2))
+
+
+@case()
+def up_iter_8(name):
+    return one_job_case(name, "ci", dict(layers=6, iterations=8, bundle_size=3, bundle_count=2, symbols=2))
+
+
+@case()
+def up_bundle_1(name):
+    return one_job_case(name, "ci", dict(layers=4, iterations=2, bundle_size=1, bundle_count=10, symbols=2))
+
+
+@case()
+def up_bundle_12(name):
+    return one_job_case(name, "ci", dict(layers=4, iterations=2, bundle_size=12, bundle_count=2, symbols=2))
+
+
+@case()
+def up_back_to_back(name):
+    result = new_case(name, "ci", rx_gap=0, chan_gap=0, llr_bp=0)
+    rng = rng_of(name)
+    epoch = Epoch()
+    epoch.add(uplink(rng, 0, layers=4, iterations=2, bundle_size=4, bundle_count=3, symbols=2, first_bundle=0), rng)
+    epoch.add(uplink(rng, 1, layers=8, iterations=3, antennas=32, bundle_size=2, bundle_count=3, symbols=2,
+                     first_bundle=3, modulation=[2] * 16, snr_db=22.0), rng)
+    epoch.add(uplink(rng, 2, layers=2, iterations=1, antennas=16, bundle_size=5, bundle_count=2, symbols=3,
+                     first_bundle=6, modulation=[0] * 16), rng)
+    epoch.add(uplink(rng, 3, layers=12, iterations=2, bundle_size=1, bundle_count=4, symbols=2, first_bundle=8,
+                     snr_db=20.0), rng)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def up_two_slots(name):
+    """The second job's channel fills the same buffer bundles behind the first job's readers"""
+    result = new_case(name, "ci", rx_gap=0, chan_gap=0)
+    rng = rng_of(name)
+    epoch = Epoch()
+    epoch.add(uplink(rng, 0, layers=8, iterations=3, bundle_size=3, bundle_count=4, symbols=4, first_bundle=10), rng)
+    epoch.add(uplink(rng, 1, layers=8, iterations=2, bundle_size=3, bundle_count=4, symbols=3, first_bundle=10), rng)
+    result.epochs.append(epoch)
+    return result
+
+
+def corner_columns(rng, job, targets, regularizer):
+    """Columns whose tree result T plus the regularizer hits each target X"""
+    columns = np.zeros((job.antennas, job.layers), dtype=complex)
+    anchor = int(np.argmax(targets[: job.layers]))
+    for u, target in enumerate(targets[: job.layers]):
+        tree = target - regularizer
+        start = 0
+        if u == anchor:
+            columns[0, u] = 4096  # sets n = 0 for the bundle
+            tree -= 4096 * 4096 // 64
+            start = 1
+        parts = squares_decomposition(tree, count=job.antennas - start)
+        assert parts is not None, (target, tree)
+        for a, m in enumerate(parts):
+            sign = 1 if rng.integers(0, 2) else -1
+            if rng.integers(0, 2):
+                columns[start + a, u] = 8 * m * sign
+            else:
+                columns[start + a, u] = 1j * 8 * m * sign
+    return columns
+
+
+def gain_targets(regularizer):
+    """Tree results giving p_u at exact powers of two and at the clamp"""
+    found = []
+    for wanted in (16384, 8192, 4096, 2048):
+        low, high = 1, 1 << 30
+        while low < high:
+            middle = (low + high) // 2
+            if mmse_gain(middle, regularizer) < wanted:
+                low = middle + 1
+            else:
+                high = middle
+        if mmse_gain(low, regularizer) == wanted:
+            found.append(low + regularizer)
+    return found
+
+
+def corner_case(name, group, mode):
+    result = new_case(name, group)
+    rng = rng_of(name)
+    epoch = Epoch()
+    regularizer = 1000
+    targets = [
+        [1 << 18, (1 << 19) - 1, 1 << 20, (1 << 21) - 1, 1 << 15, (1 << 16) - 1, 1 << 22, (1 << 23) - 1],
+        [1 << 24, (1 << 25) - 1, 1 << 17, (1 << 18) - 1, 1 << 12, (1 << 13) - 1, 1 << 21, 3 << 19],
+        (gain_targets(regularizer) + [1 << 19, (1 << 20) - 1, 1 << 16, (1 << 17) - 1, 1 << 14] * 2)[:8],
+    ]
+    first = Job(index=0, mode=mode, layers=8, iterations=3, bundle_size=2, bundle_count=3, symbols=2,
+                reg=(regularizer, -16), inv_reg=(32768, -5), modulation=[1, 2] * 8)
+    for bundle, bundle_targets in enumerate(targets):
+        columns = corner_columns(rng, first, bundle_targets, regularizer if mode == MODE_MMSE else 0)
+        set_channel(first, rng, bundle, None, exponent=0, mantissas=columns)
+    fill_uplink_data(first, rng, fixed_exponent=0, e_ref=0)
+    epoch.add(first, rng)
+
+    # Inputs below 2^(b-4), where d_u takes its largest mantissa
+    second = Job(index=1, mode=mode, layers=4, iterations=2, bundle_size=2, bundle_count=1, symbols=2,
+                 first_bundle=3, reg=(32768, -40), inv_reg=(32768, -10), modulation=[0] * 16)
+    columns = np.zeros((second.antennas, second.layers), dtype=complex)
+    columns[0, 0] = 4096
+    columns[1, 1] = 8
+    columns[2, 2] = 8 + 8j
+    columns[3:6, 3] = 8
+    set_channel(second, rng, 0, None, exponent=0, mantissas=columns)
+    fill_uplink_data(second, rng, fixed_exponent=0, e_ref=0)
+    epoch.add(second, rng)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def up_recip_corners(name):
+    return corner_case(name, "ci", MODE_MMSE)
+
+
+@case()
+def box_recip_corners(name):
+    return corner_case(name, "ci", MODE_BOX)
+
+
+def shaped_case(name, group, shape, mode=MODE_MMSE, snr_db=15.0, layers=8):
+    result = new_case(name, group)
+    rng = rng_of(name)
+    epoch = Epoch()
+    job = Job(index=0, mode=mode, layers=layers, iterations=3, bundle_size=3, bundle_count=3, symbols=2,
+              noise=10 ** (-snr_db / 10))
+    for bundle in range(job.bundle_count):
+        h = rayleigh(rng, job.antennas, job.layers)
+        if shape == "full_scale":
+            largest = max(np.max(np.abs(h.real)), np.max(np.abs(h.imag)))
+            mantissas = np.round(h.real / largest * 32767) + 1j * np.round(h.imag / largest * 32767)
+            mantissas[int(rng.integers(0, job.antennas)), int(rng.integers(0, job.layers))] = -32768 - 32768j
+            set_channel(job, rng, bundle, None, exponent=-3 + bundle, mantissas=mantissas)
+        elif shape == "los":
+            angle = rng.uniform(-1, 1)
+            phase = math.pi * np.arange(job.antennas) * angle
+            los = np.where(np.cos(phase) >= 0, 32767, -32768) + 1j * np.where(np.sin(phase) >= 0, 32767, -32768)
+            mantissas = np.round(h * 4000)
+            mantissas[:, 0] = los
+            set_channel(job, rng, bundle, None, exponent=-2, mantissas=mantissas)
+        elif shape == "weak":
+            h[:, 1] *= 0.1
+            set_channel(job, rng, bundle, h)
+        elif shape == "zero":
+            h[:, 2] = 0
+            set_channel(job, rng, bundle, h)
+    fill_uplink_data(job, rng)
+    epoch.add(job, rng)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def up_full_scale(name):
+    return shaped_case(name, "ci", "full_scale")
+
+
+@case()
+def up_full_scale_los(name):
+    return shaped_case(name, "ci", "los")
+
+
+@case()
+def up_weak_column(name):
+    return shaped_case(name, "ci", "weak")
+
+
+@case()
+def up_zero_column(name):
+    return shaped_case(name, "ci", "zero")
+
+
+@case()
+def box_zero_column(name):
+    return shaped_case(name, "ci", "zero", mode=MODE_BOX)
+
+
+def strong_layer_case(name, noise):
+    gains = [1.0] * 16
+    gains[0] = math.sqrt(10)
+    return one_job_case(name, "ci", dict(layers=8, iterations=3, bundle_size=3, bundle_count=2, symbols=2,
+                                         snr_db=-10 * math.log10(noise), layer_gain=gains))
+
+
+@case()
+def up_strong_layer_n0_0p25(name):
+    return strong_layer_case(name, 0.25)
+
+
+@case()
+def up_strong_layer_n0_0p01(name):
+    return strong_layer_case(name, 0.01)
+
+
+@case()
+def up_exponent_change(name):
+    """Full-scale received vectors whose block exponent changes every symbol"""
+    result = new_case(name, "ci")
+    rng = rng_of(name)
+    epoch = Epoch()
+    job = Job(index=0, layers=8, iterations=2, bundle_size=2, bundle_count=2, symbols=4, noise=0.05)
+    fill_rayleigh(job, rng)
+    fill_uplink_data(job, rng, exponent_pattern=[0, 2, -1, 1], e_ref=0)
+    epoch.add(job, rng)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def up_symbols_out_8(name):
+    return one_job_case(name, "ci", dict(layers=8, iterations=3, bundle_size=3, bundle_count=2, symbols=2,
+                                         out_symbols=1, modulation=[0, 1, 2, 3] * 4, snr_db=20.0))
+
+
+@case()
+def up_symbols_out_12(name):
+    return one_job_case(name, "ci", dict(layers=12, iterations=2, bundle_size=2, bundle_count=2, symbols=2,
+                                         out_symbols=1, snr_db=20.0))
+
+
+@case()
+def up_bit_order(name):
+    result = one_job_case(name, "ci", dict(layers=4, iterations=2, bundle_size=3, bundle_count=2, symbols=2,
+                                           modulation=[0, 1, 2, 3] * 4, snr_db=25.0))
+    rng = rng_of(name + "_table")
+    table = canonical_bit_order()
+    for modulation in range(4):
+        m = modulation + 1
+        order = list(rng.permutation(2 * m))
+        table[modulation] = [(int(rng.integers(0, 2)), int(rng.integers(0, 8)) if o == 1 else order[o % (2 * m)] % m,
+                              int(rng.integers(0, 2))) for o in range(8)]
+    result.bit_order = table
+    return result
+
+
+@case()
+def up_llr_scale(name):
+    scales = [1, 8, 32, 64, 128, 200, 255, 0] * 2
+    return one_job_case(name, "ci", dict(layers=8, iterations=3, bundle_size=3, bundle_count=2, symbols=2,
+                                         llr_scale=scales, modulation=[1, 2] * 8, snr_db=25.0))
+
+
+def random_uplink_job(rng, index, first_bundle, box=False):
+    layers = int(rng.integers(1, 17))
+    fields = dict(
+        mode=MODE_BOX if box and rng.integers(0, 2) else MODE_MMSE,
+        layers=layers,
+        iterations=int(rng.integers(1, 9)),
+        antennas=int(rng.choice([16, 32, 64])),
+        bundle_size=int(rng.integers(1, 13)),
+        bundle_count=int(rng.integers(1, 4)),
+        symbols=int(rng.integers(1, 4)),
+        first_bundle=first_bundle,
+        modulation=[int(m) for m in rng.integers(0, 4, 16)],
+        llr_scale=[int(s) for s in rng.integers(8, 64, 16)],
+        out_symbols=int(rng.integers(0, 4) == 0),
+    )
+    return uplink(rng, index, snr_db=float(rng.uniform(5, 30)), **fields)
+
+
+def random_case(name, group, jobs, box=False, with_downlink=False, **knobs):
+    result = new_case(name, group, **knobs)
+    rng = rng_of(name)
+    epoch = Epoch()
+    up_bundle, down_bundle = 0, 144
+    for index in range(jobs):
+        if with_downlink and rng.integers(0, 3) == 0:
+            fields = dict(layers=int(rng.integers(1, 17)), iterations=int(rng.integers(1, 9)),
+                          antennas=int(rng.choice([16, 32, 64])), bundle_size=int(rng.integers(1, 13)),
+                          bundle_count=int(rng.integers(1, 4)), symbols=int(rng.integers(1, 4)),
+                          first_bundle=down_bundle, amp_target=int(rng.integers(256, 4096)))
+            job = downlink(rng, index, beta=float(rng.uniform(0.01, 0.3)), **fields)
+            down_bundle = 144 + (down_bundle - 144 + job.bundle_count) % 100
+        else:
+            job = random_uplink_job(rng, index, up_bundle, box)
+            up_bundle = (up_bundle + job.bundle_count) % 100
+        epoch.add(job, rng)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def up_random_mixed_a(name):
+    return random_case(name, "ci", 5, rx_gap=30, chan_gap=30, llr_bp=40, axi_latency=12)
+
+
+@case()
+def up_random_mixed_b(name):
+    return random_case(name, "ci", 5, rx_gap=50, chan_gap=20, llr_bp=70, axi_latency=20)
+
+
+@case()
+def up_random_mixed_c(name):
+    return random_case(name, "ci", 6, rx_gap=5, chan_gap=60, llr_bp=20, axi_latency=2)
+
+
+@case()
+def up_desc_ring_wrap(name):
+    result = new_case(name, "ci", desc_size=3, cpl_size=4)
+    rng = rng_of(name)
+    epoch = Epoch()
+    for index in range(7):
+        epoch.add(uplink(rng, index % 3, layers=2 + index, iterations=2, bundle_size=2, bundle_count=1, symbols=1,
+                         first_bundle=index), rng)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def up_cpl_ring_full(name):
+    """Software holds the completion consumer index, so the ring fills and records wait"""
+    result = new_case(name, "ci", cpl_size=2, cpl_hold=400)
+    rng = rng_of(name)
+    epoch = Epoch()
+    for index in range(4):
+        epoch.add(uplink(rng, index, layers=4, iterations=1, bundle_size=2, bundle_count=1, symbols=1,
+                         first_bundle=index), rng)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def up_split(name):
+    """SPLIT moved up, with an uplink job above the reset split"""
+    return one_job_case(name, "ci", dict(layers=4, iterations=2, bundle_size=2, bundle_count=3, symbols=2,
+                                         first_bundle=197), knobs=dict(split=200))
+
+
+@case()
+def up_deep(name):
+    """Sixteen layers and eight iterations, the longest context lifetime"""
+    return one_job_case(name, "ci", dict(layers=16, iterations=8, bundle_size=12, bundle_count=2, symbols=2,
+                                         snr_db=12.0))
+
+
+@case()
+def up_bit_order_late(name):
+    """A new bit-order table written between two jobs applies only to the second"""
+    result = new_case(name, "ci", bit_order_from=1)
+    rng = rng_of(name)
+    epoch = Epoch()
+    epoch.add(uplink(rng, 0, layers=4, iterations=2, bundle_size=3, bundle_count=1, symbols=2,
+                     modulation=[0, 1, 2, 3] * 4), rng)
+    epoch.add(uplink(rng, 1, layers=4, iterations=2, bundle_size=3, bundle_count=1, symbols=2, first_bundle=1,
+                     modulation=[3, 2, 1, 0] * 4), rng)
+    result.epochs.append(epoch)
+    table = canonical_bit_order()
+    for modulation in range(4):
+        m = modulation + 1
+        table[modulation] = [((o + 1) % 2, (o // 2) % m, int(o % 3 == 0)) for o in range(8)]
+    result.bit_order = table
+    return result
+
+
+@case()
+def up_irq_polled(name):
+    """Interrupts masked, software polls IRQ_STATUS"""
+    return one_job_case(name, "ci", dict(layers=3, iterations=2, bundle_size=2, bundle_count=2, symbols=2),
+                        knobs=dict(irq_poll=1))
+
+
+@case()
+def down_full_scale(name):
+    result = new_case(name, "ci")
+    rng = rng_of(name)
+    epoch = Epoch()
+    job = Job(index=0, mode=MODE_DOWNLINK, layers=6, iterations=3, bundle_size=2, bundle_count=2, symbols=2,
+              first_bundle=150, noise=0.02, amp_target=60 * 256)
+    for bundle in range(job.bundle_count):
+        h = rayleigh(rng, job.antennas, job.layers)
+        largest = max(np.max(np.abs(h.real)), np.max(np.abs(h.imag)))
+        mantissas = np.round(h.real / largest * 32767) + 1j * np.round(h.imag / largest * 32767)
+        if bundle == 1:
+            mantissas[:, 2] = 0
+        set_channel(job, rng, bundle, None, exponent=-2, mantissas=mantissas)
+    fill_downlink_data(job, rng)
+    epoch.add(job, rng)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def box_strong_layer(name):
+    gains = [1.0] * 16
+    gains[3] = math.sqrt(10)
+    return one_job_case(name, "ci", dict(mode=MODE_BOX, layers=8, iterations=4, bundle_size=3, bundle_count=2,
+                                         symbols=2, snr_db=10.0, layer_gain=gains, modulation=[1, 2] * 8))
+
+
+@case()
+def box_full_scale_los(name):
+    return shaped_case(name, "ci", "los", mode=MODE_BOX)
+
+
+# Reset
+
+
+@case()
+def reset_mid_traffic(name):
+    result = new_case(name, "ci", first_cycle=1)
+    rng = rng_of(name)
+    before = Epoch()
+    before.add(uplink(rng, 0, layers=8, iterations=3, bundle_size=4, bundle_count=3, symbols=4), rng)
+    before.add(uplink(rng, 1, layers=4, iterations=2, bundle_size=2, bundle_count=2, symbols=2, first_bundle=3), rng)
+    after = Epoch(kind="reset", trigger=20)
+    after.add(uplink(rng, 0, layers=6, iterations=2, bundle_size=3, bundle_count=2, symbols=2), rng)
+    result.epochs += [before, after]
+    return result
+
+
+@case()
+def first_cycle_after_reset(name):
+    return one_job_case(name, "ci", dict(layers=4, iterations=2, bundle_size=2, bundle_count=2, symbols=2),
+                        knobs=dict(first_cycle=1, rx_gap=0, chan_gap=0))
+
+
+# Box, downlink, errors and abort
+
+
+@case()
+def box_basic(name):
+    return one_job_case(name, "ci", dict(mode=MODE_BOX, layers=8, iterations=3, bundle_size=3, bundle_count=2,
+                                            symbols=2, modulation=[0, 1, 2, 3] * 4, snr_db=20.0))
+
+
+@case()
+def box_layers_16(name):
+    return one_job_case(name, "ci", dict(mode=MODE_BOX, layers=16, iterations=2, bundle_size=2, bundle_count=2,
+                                            symbols=2, snr_db=20.0))
+
+
+@case()
+def box_symbols_out(name):
+    return one_job_case(name, "ci", dict(mode=MODE_BOX, layers=4, iterations=4, antennas=32, bundle_size=2,
+                                            bundle_count=2, symbols=2, out_symbols=1, snr_db=18.0))
+
+
+@case()
+def down_basic(name):
+    return one_job_case(name, "ci", dict(layers=8, iterations=3, bundle_size=3, bundle_count=2, symbols=2),
+                        maker=downlink)
+
+
+@case()
+def down_layers_16(name):
+    return one_job_case(name, "ci", dict(layers=16, iterations=2, bundle_size=2, bundle_count=2, symbols=2),
+                        maker=downlink)
+
+
+@case()
+def down_layers_1_ant_16(name):
+    return one_job_case(name, "ci", dict(layers=1, iterations=1, antennas=16, bundle_size=4, bundle_count=2,
+                                            symbols=2, amp_target=40000), maker=downlink)
+
+
+@case()
+def down_weak_layer(name):
+    """A layer 30 dB weaker, which only the symbol scale keeps in range"""
+    result = new_case(name, "ci")
+    rng = rng_of(name)
+    epoch = Epoch()
+    job = Job(index=0, mode=MODE_DOWNLINK, layers=4, iterations=3, bundle_size=2, bundle_count=2, symbols=2,
+              first_bundle=144, noise=0.01)
+    gains = [1.0, 1.0, 10 ** (-30 / 20), 1.0]
+    fill_rayleigh(job, rng, gains)
+    fill_downlink_data(job, rng)
+    epoch.add(job, rng)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def mixed_up_down(name):
+    result = new_case(name, "ci", rx_gap=0, chan_gap=0, sym_gap=0)
+    rng = rng_of(name)
+    epoch = Epoch()
+    epoch.add(uplink(rng, 0, layers=8, iterations=3, bundle_size=3, bundle_count=2, symbols=2), rng)
+    epoch.add(downlink(rng, 1, layers=4, iterations=2, bundle_size=2, bundle_count=3, symbols=2), rng)
+    epoch.add(uplink(rng, 2, mode=MODE_BOX, layers=3, iterations=4, bundle_size=4, bundle_count=1, symbols=2,
+                     first_bundle=2), rng)
+    epoch.add(downlink(rng, 3, layers=12, iterations=1, antennas=32, bundle_size=1, bundle_count=4, symbols=2,
+                       first_bundle=147), rng)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def random_all_modes(name):
+    return random_case(name, "ci", 8, box=True, with_downlink=True, rx_gap=30, chan_gap=30, sym_gap=30,
+                       llr_bp=40, pre_bp=40, axi_latency=10)
+
+
+@case()
+def desc_n0_zero(name):
+    """MMSE descriptor with N0 = 0, its beats still sent, then a good job"""
+    result = new_case(name, "ci", stream_delay=300)
+    rng = rng_of(name)
+    epoch = Epoch()
+    bad = uplink(rng, 0, layers=2, iterations=1, bundle_size=2, bundle_count=1, symbols=1, reg=(0, 0))
+    epoch.add(bad, rng)
+    epoch.add(uplink(rng, 1, layers=4, iterations=2, bundle_size=2, bundle_count=2, symbols=2), rng)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def desc_malformed_each(name):
+    """One malformed descriptor per check, each followed by a good job"""
+    result = new_case(name, "ci", rx_gap=0, chan_gap=0, stream_delay=300, desc_size=32)
+    rng = rng_of(name)
+    epoch = Epoch()
+    broken = [
+        dict(raw_mode=3),
+        dict(raw_layers=0),
+        dict(raw_layers=17),
+        dict(raw_iterations=0),
+        dict(raw_iterations=9),
+        dict(raw_antennas=48),
+        dict(raw_bundle_size=13),
+        dict(raw_symbols=0),
+        dict(raw_symbols=17),
+        dict(first_bundle=140),  # runs past SPLIT
+        dict(reg=(0, 3)),
+        dict(out_symbols=1, mode=MODE_DOWNLINK, first_bundle=144),
+    ]
+    index = 0
+    for fields in broken:
+        params = dict(layers=2, iterations=1, bundle_size=2, bundle_count=5, symbols=1)
+        params.update(fields)
+        if params.get("mode") == MODE_DOWNLINK:
+            params.pop("mode")
+            bad = downlink(rng, index, **params)
+        else:
+            bad = uplink(rng, index, **params)
+        epoch.add(bad, rng, send=index % 2 == 0)
+        index += 1
+        epoch.add(uplink(rng, index, layers=2, iterations=1, bundle_size=1, bundle_count=1, symbols=1,
+                         first_bundle=index), rng)
+        index += 1
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def axi_read_error(name):
+    result = new_case(name, "ci", read_error_index=1, stream_delay=300)
+    rng = rng_of(name)
+    epoch = Epoch()
+    epoch.add(uplink(rng, 0, layers=2, iterations=1, bundle_size=2, bundle_count=1, symbols=1), rng)
+    epoch.add(uplink(rng, 1, layers=2, iterations=1, bundle_size=2, bundle_count=1, symbols=1, first_bundle=1), rng)
+    epoch.add(uplink(rng, 2, layers=3, iterations=2, bundle_size=2, bundle_count=1, symbols=2, first_bundle=2), rng)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def axi_write_error(name):
+    result = new_case(name, "ci", write_error_record=0)
+    rng = rng_of(name)
+    epoch = Epoch()
+    for index in range(3):
+        epoch.add(uplink(rng, index, layers=2, iterations=1, bundle_size=2, bundle_count=1, symbols=1,
+                         first_bundle=index), rng)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def tag_stray_beat(name):
+    """A stray first beat with a foreign tag before the job's first beat on each input"""
+    result = new_case(name, "ci", stream_delay=300)
+    rng = rng_of(name)
+    epoch = Epoch()
+    job = uplink(rng, 0, layers=4, iterations=2, bundle_size=2, bundle_count=2, symbols=2)
+    epoch.add(job, rng)
+    for stream in ("rx", "chan"):
+        stray = type(epoch.beats[stream][0])(stream, -1, 1, 0x5A, 0, 1, int(rng.integers(0, 2**62)))
+        epoch.beats[stream].insert(0, stray)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def tag_wrong_zero_fill(name):
+    """Job 0's received vectors carry a wrong tag, so the job completes zero-filled when job 1 starts"""
+    result = new_case(name, "ci", stream_delay=300)
+    rng = rng_of(name)
+    epoch = Epoch()
+    first = uplink(rng, 0, layers=4, iterations=2, bundle_size=2, bundle_count=2, symbols=1)
+    second = uplink(rng, 1, layers=4, iterations=2, bundle_size=2, bundle_count=2, symbols=1, first_bundle=2)
+    epoch.add(first, rng)
+    epoch.add(second, rng)
+    for beat in epoch.beats["rx"]:
+        if beat.job == 0:
+            beat.tag = 0x77
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def framing_early(name):
+    """TLAST one item early: a short symbol and a short column"""
+    result = new_case(name, "ci")
+    rng = rng_of(name)
+    epoch = Epoch()
+    job = uplink(rng, 0, layers=4, iterations=2, bundle_size=3, bundle_count=2, symbols=2)
+    epoch.add(job, rng)
+    rx = epoch.beats["rx"]
+    per_symbol = 2 * job.subcarriers
+    del rx[per_symbol - 2 : per_symbol]  # last RE of symbol 0 missing
+    rx[per_symbol - 3].last = 1
+    chan = epoch.beats["chan"]
+    del chan[2 * job.layers - 1]  # second beat of the bundle's last column missing
+    chan[2 * job.layers - 2].last = 1
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def framing_late(name):
+    """TLAST one item late: an extra RE at the end of symbol 0"""
+    result = new_case(name, "ci")
+    rng = rng_of(name)
+    epoch = Epoch()
+    job = uplink(rng, 0, layers=4, iterations=2, bundle_size=3, bundle_count=2, symbols=2)
+    epoch.add(job, rng)
+    rx = epoch.beats["rx"]
+    per_symbol = 2 * job.subcarriers
+    rx[per_symbol - 1].last = 0
+    extra = [type(rx[0])("rx", 0, 0, job.tag, 0, last, int(rng.integers(0, 2**62))) for last in (0, 1)]
+    rx[per_symbol:per_symbol] = extra
+    result.epochs.append(epoch)
+    return result
+
+
+def abort_case(name, trigger, **knobs):
+    result = new_case(name, "ci", **knobs)
+    rng = rng_of(name)
+    before = Epoch()
+    before.add(uplink(rng, 0, layers=8, iterations=8, bundle_size=12, bundle_count=4, symbols=4), rng)
+    before.add(downlink(rng, 1, layers=4, iterations=4, bundle_size=6, bundle_count=4, symbols=2), rng)
+    after = Epoch(kind="abort", trigger=trigger)
+    after.add(uplink(rng, 2, layers=4, iterations=2, bundle_size=2, bundle_count=2, symbols=2), rng)
+    after.add(downlink(rng, 3, layers=2, iterations=2, bundle_size=2, bundle_count=1, symbols=2), rng)
+    result.epochs += [before, after]
+    return result
+
+
+@case()
+def abort_mid_job(name):
+    """Abort with contexts in flight; the next jobs reuse the aborted jobs' buffer bundles"""
+    return abort_case(name, 10)
+
+
+@case()
+def abort_open_packet(name):
+    """Abort under heavy LLR backpressure, so an output packet is open"""
+    return abort_case(name, 30, llr_bp=80, pre_bp=80)
+
+
+# Performance
+
+
+def perf_case(name, bundle_size, bundles=96, symbols=14):
+    result = new_case(name, "perf", rx_gap=0, chan_gap=0, llr_bp=0, axi_latency=2, rx_after_chan=1, perf=1,
+                      perf_check=int(bundle_size == 12))
+    rng = rng_of(name)
+    epoch = Epoch()
+    epoch.add(uplink(rng, 0, layers=8, iterations=3, antennas=64, bundle_size=bundle_size, bundle_count=bundles,
+                     symbols=symbols, snr_db=15.0), rng)
+    result.epochs.append(epoch)
+    return result
+
+
+for size in (1, 2, 4, 6, 8, 12):
+    def make(name, size=size):
+        return perf_case(name, size)
+
+    make.__name__ = f"perf_bundle_{size}"
+    CASES[make.__name__] = ("perf", make)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True, help="folder for generated cases and the index")
+    parser.add_argument("--committed", required=True, help="folder of the committed cases")
+    parser.add_argument("--update-committed", action="store_true", help="rewrite the committed cases")
+    parser.add_argument("--groups", nargs="*", default=["ci", "ci"], help="groups to write")
+    parser.add_argument("--only", nargs="*", help="case names to write")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    os.makedirs(args.committed, exist_ok=True)
+    index_lines = []
+    for name, (group, function) in CASES.items():
+        if name in COMMITTED:
+            path = os.path.join(args.committed, name + ".txt")
+            write = args.update_committed or not os.path.exists(path)
+        else:
+            path = os.path.join(args.out, name + ".txt")
+            write = group in args.groups
+        if args.only is not None:
+            write = write and name in args.only
+        if write:
+            function(name).write(path)
+        index_lines.append(f"{name} {group} {path}\n")
+    with open(os.path.join(args.out, "index.txt"), "w") as out:
+        out.writelines(index_lines)
+
+
+if __name__ == "__main__":
+    main()

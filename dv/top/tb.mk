@@ -1,0 +1,51 @@
+# Top-level testbench: directed and random cases against the transaction model, and performance
+ifneq ($(wildcard rtl/ldg_top.sv),)
+TESTS += test-top
+LINT_BUILDS += dv/top/tb.f
+endif
+
+TOP_DIR := $(BUILD_DIR)/top_dv
+TOP_SIM := $(TOP_DIR)/obj/sim
+TOP_CASES := $(TOP_DIR)/cases
+TOP_KNOWN := dv/top/known_failing.txt
+TOP_GROUPS ?= ci
+TOP_ONLY ?=
+
+# Run the cases of the listed groups; cases in the known-failing list do not fail the target
+run_top_cases = dv/top/run_cases.sh $(TOP_SIM) $(TOP_CASES)/index.txt $(TOP_KNOWN) $(TOP_DIR) \
+  $(SIM_TIMEOUT) "$(1)" "$(TOP_ONLY)"
+
+.PHONY: test-top perf-top perf top-sim top-cases top-perf-cases
+
+# Rebuilt only when a design or testbench source changes, because a build takes minutes
+TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/*.vlt dv/model/*.sv dv/top/*.sv dv/top/tb.f)
+
+top-sim: $(TOP_SIM)
+
+$(TOP_SIM): $(TOP_SOURCES)
+	@test -f rtl/ldg_top.sv || { echo "top: rtl/ldg_top.sv is missing"; exit 1; }
+	@mkdir -p $(TOP_DIR)
+	@echo "build top"
+	@$(VERILATOR) $(SIM_FLAGS) $(WAIVERS) -f dv/top/tb.f --Mdir $(TOP_DIR)/obj -o sim \
+	  > $(TOP_DIR)/build.log 2>&1 || { cat $(TOP_DIR)/build.log; exit 1; }
+
+top-cases:
+	@$(PYTHON) dv/py/gen_top_cases.py --out $(TOP_CASES) --committed dv/tests/cases \
+	  --groups $(TOP_GROUPS)
+
+top-perf-cases:
+	@$(PYTHON) dv/py/gen_top_cases.py --out $(TOP_CASES) --committed dv/tests/cases --groups perf
+
+test-top: top-sim top-cases
+	@$(call run_top_cases,$(TOP_GROUPS))
+
+# Throughput and latency at U=8, K=3, B=64, MMSE, 14 symbols of 96 bundles, over bundle sizes
+perf-top: top-sim top-perf-cases
+	@$(call run_top_cases,perf)
+
+perf: perf-top
+
+# Uncoded BER of the bit-exact model against float64 coordinate descent, and precoder error
+.PHONY: accuracy-top
+accuracy-top: top-sim
+	@$(PYTHON) dv/py/accuracy.py --out $(TOP_DIR)/accuracy --sim $(TOP_SIM)

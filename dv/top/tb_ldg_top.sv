@@ -1,0 +1,1170 @@
+// Top-level testbench of ldg_top, checked beat by beat against ldg_model_pkg
+module tb_ldg_top;
+  import ldg_pkg::*;
+  import ldg_arith_pkg::*;
+  import ldg_model_pkg::*;
+
+  localparam ldg_cfg_t CFG = LDG_CFG_DEFAULT;
+  localparam logic [AXI_ADDR_W-1:0] DESC_BASE = 64'h0000_0001_0000_1000;
+  localparam logic [AXI_ADDR_W-1:0] CPL_BASE = 64'h0000_0002_0000_0800;
+  localparam int MAX_REPORTS = 20;
+  localparam longint CYCLES_TOLERANCE = 2;
+  localparam longint ABORT_SLACK = 64;
+
+  // Testbench code reads only the fields of the wide package structs that it checks, and the
+  // case reader fills some variables through $fscanf, which lint does not follow.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off DECLFILENAME */
+
+  // One run between resets or aborts, as read from the case file
+  class epoch_data;
+    string kind;
+    int trigger;
+    int desc_index[$];
+    desc_t descs[$];
+    in_beat_t beats[NUM_STREAMS][$];
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and the block
+  // ---------------------------------------------------------------------------
+
+  logic   clk_i;
+  logic   rst_ni;
+  longint cycle;
+
+  // Reset falls before the first clock edge, so it is applied asynchronously
+  initial begin
+    clk_i  = 1'b0;
+    rst_ni = 1'b1;
+    cycle  = 0;
+    #0.5 rst_ni = 1'b0;
+  end
+
+  always #1.5 clk_i = ~clk_i;
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  wide_in_t rx;
+  wide_in_t chan;
+  narrow_in_t sym;
+  logic rx_tready;
+  logic chan_tready;
+  logic sym_tready;
+  narrow_out_t llr;
+  logic llr_tready;
+  wide_out_t pre;
+  logic pre_tready;
+  logic irq;
+
+  ldg_top #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .apb_req_i    (apb_req),
+      .apb_rsp_o    (apb_rsp),
+      .axi_req_o    (axi_req),
+      .axi_rsp_i    (axi_rsp),
+      .rx_i         (rx),
+      .rx_tready_o  (rx_tready),
+      .chan_i       (chan),
+      .chan_tready_o(chan_tready),
+      .sym_i        (sym),
+      .sym_tready_o (sym_tready),
+      .llr_o        (llr),
+      .llr_tready_i (llr_tready),
+      .pre_o        (pre),
+      .pre_tready_i (pre_tready),
+      .irq_o        (irq)
+  );
+
+  // Peers
+  ldg_axis_source #(
+      .stream_t(wide_in_t),
+      .DATA_W  (WIDE_W),
+      .SALT    (1)
+  ) u_rx_source (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .stream_o(rx),
+      .tready_i(rx_tready)
+  );
+
+  ldg_axis_source #(
+      .stream_t(wide_in_t),
+      .DATA_W  (WIDE_W),
+      .SALT    (2)
+  ) u_chan_source (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .stream_o(chan),
+      .tready_i(chan_tready)
+  );
+
+  ldg_axis_source #(
+      .stream_t(narrow_in_t),
+      .DATA_W  (NARROW_W),
+      .SALT    (3)
+  ) u_sym_source (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .stream_o(sym),
+      .tready_i(sym_tready)
+  );
+
+  ldg_axis_sink #(
+      .SALT(4)
+  ) u_llr_sink (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .tready_o(llr_tready)
+  );
+
+  ldg_axis_sink #(
+      .SALT(5)
+  ) u_pre_sink (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .tready_o(pre_tready)
+  );
+
+  ldg_apb_bfm u_apb (
+      .clk_i(clk_i),
+      .req_o(apb_req),
+      .rsp_i(apb_rsp)
+  );
+
+  ldg_axi_mem #(
+      .SALT(6)
+  ) u_mem (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (axi_req),
+      .rsp_o (axi_rsp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Case, knobs and failures
+  // ---------------------------------------------------------------------------
+
+  string case_name = "";
+  int knobs[string];
+  epoch_data epochs[$];
+  bit have_bit_order = 1'b0;
+  bit_order_table_t bit_order;
+  int errors = 0;
+
+  function automatic int knob(string name, int default_value);
+    if (knobs.exists(name)) return knobs[name];
+    return default_value;
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("ERROR [cycle %0d] %s", cycle, message);
+    $fflush();
+    if (errors == MAX_REPORTS + 1) $display("further errors not shown");
+  endfunction
+
+  task automatic load_case(string path);
+    int fd;
+    int rc;
+    string word;
+    string name;
+    string rest;
+    int value;
+    int index;
+    logic [8*DESC_BYTES-1:0] desc_bits;
+    logic [31:0] words[8];
+    int job;
+    int sof;
+    int tag;
+    int exponent;
+    int last;
+    logic [WIDE_W-1:0] data;
+    int stream;
+    in_beat_t beat;
+    epoch_data epoch;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open case file %s", path);
+    epoch = null;
+    forever begin
+      rc = $fscanf(fd, "%s", word);
+      if (rc != 1) $fatal(1, "case file %s ends without its end line", path);
+      if (word == "end") break;
+      case (word)
+        "#": begin
+          rc = $fgets(rest, fd);
+          if (case_name == "") rc = $sscanf(rest, "%s", case_name);
+        end
+        "knob": begin
+          rc = $fscanf(fd, "%s %d", name, value);
+          if (rc != 2) $fatal(1, "bad knob line in %s", path);
+          knobs[name] = value;
+        end
+        "bitorder": begin
+          for (int w = 0; w < 8; w++) begin
+            rc = $fscanf(fd, "%h", words[w]);
+            if (rc != 1) $fatal(1, "bad bitorder line in %s", path);
+          end
+          for (int modulation = 0; modulation < 4; modulation++) begin
+            for (int o = 0; o < 8; o++) begin
+              bit_order[modulation][o] = bit_order_t'(words[2*modulation+o/4][8*(o%4)+:8]);
+            end
+          end
+          have_bit_order = 1'b1;
+        end
+        "epoch": begin
+          epoch = new();
+          rc = $fscanf(fd, "%s %d", epoch.kind, epoch.trigger);
+          if (rc != 2) $fatal(1, "bad epoch line in %s", path);
+          epochs.push_back(epoch);
+        end
+        "desc": begin
+          rc = $fscanf(fd, "%d %h", index, desc_bits);
+          if (rc != 2 || epoch == null) $fatal(1, "bad desc line in %s", path);
+          epoch.desc_index.push_back(index);
+          epoch.descs.push_back(desc_t'(desc_bits));
+        end
+        "rx", "chan", "sym": begin
+          stream = (word == "rx") ? STREAM_RX : (word == "chan") ? STREAM_CHAN : STREAM_SYM;
+          rc = $fscanf(fd, "%d %d %d %d %d %h", job, sof, tag, exponent, last, data);
+          if (rc != 6 || epoch == null) $fatal(1, "bad %s beat in %s", word, path);
+          beat.data = data;
+          beat.user.sof = 1'(sof);
+          beat.user.tag = TAG_W'(tag);
+          beat.user.exponent = exp_t'(exponent);
+          beat.last = 1'(last);
+          epoch.beats[stream].push_back(beat);
+        end
+        default: $fatal(1, "unparsed word '%s' in %s", word, path);
+      endcase
+    end
+    $fclose(fd);
+    if (epochs.size() == 0) $fatal(1, "case file %s has no epoch", path);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard state of the running epoch
+  // ---------------------------------------------------------------------------
+
+  ldg_model model;
+  int llr_next = 0;
+  int pre_next = 0;
+  int rec_next = 0;
+  bit aborting = 1'b0;
+  longint abort_cycle = -1;
+  bit abort_done = 1'b0;
+  bit epoch_live = 1'b0;
+  int source_base[NUM_STREAMS];
+  longint first_in[$];
+  longint first_in_stream[$][NUM_STREAMS];
+  longint last_out[$];
+  longint re_in_cycle[int];
+  longint last_progress;
+  int outputs_seen = 0;
+  int records_written = 0;
+  int cpl_size = 64;
+  int desc_size = 16;
+  int desc_prod = 0;
+  int posted = 0;
+  int posted_slots[$];
+  int pending_error_code[$];
+  int pending_error_index[$];
+  bit cancelled_carry[256];
+
+  // Performance figures
+  longint first_rx_cycle = -1;
+  longint last_llr_cycle = -1;
+  longint worst_latency = 0;
+  int worst_latency_re = -1;
+
+  function automatic int re_key(int job, int re);
+    return (job << 16) | re;
+  endfunction
+
+  // Inputs: first accepted beat of every job and last beat of every RE
+  function automatic void note_input(int stream, int id);
+    int position;
+    beat_use_t use_entry;
+    last_progress = cycle;
+    if (!epoch_live || model == null) return;
+    position = id - source_base[stream];
+    if (position < 0 || position >= model.uses[stream].size()) return;
+    if (stream == STREAM_RX && first_rx_cycle < 0) first_rx_cycle = cycle;
+    use_entry = model.uses[stream][position];
+    if (use_entry.job < 0) return;
+    if (first_in[use_entry.job] < 0) first_in[use_entry.job] = cycle;
+    if (first_in_stream[use_entry.job][stream] < 0) first_in_stream[use_entry.job][stream] = cycle;
+    if (stream != STREAM_CHAN && use_entry.item_last) begin
+      re_in_cycle[re_key(use_entry.job, use_entry.item)] = cycle;
+    end
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (rx.tvalid && rx_tready) note_input(STREAM_RX, u_rx_source.current_id);
+      if (chan.tvalid && chan_tready) note_input(STREAM_CHAN, u_chan_source.current_id);
+      if (sym.tvalid && sym_tready) note_input(STREAM_SYM, u_sym_source.current_id);
+    end
+  end
+
+  function automatic string out_beat_text(out_beat_t beat);
+    int   subcarriers;
+    job_t job;
+    job = model.jobs[beat.job].job;
+    subcarriers = int'(job.subcarriers);
+    return $sformatf(
+        "job %0d symbol %0d subcarrier %0d", job.index, beat.re / subcarriers, beat.re % subcarriers
+    );
+  endfunction
+
+  // Outputs: every beat against the model
+  function automatic void check_output(bit wide, logic [WIDE_W-1:0] data,
+                                       logic [NARROW_W/8-1:0] keep, out_user_t user, logic last);
+    out_beat_t expected;
+    int width;
+    int first_byte;
+    string where;
+    string stream_name;
+    longint latency;
+    last_progress = cycle;
+    stream_name   = wide ? "precoded" : "LLR";
+    outputs_seen++;
+    if (model == null || !epoch_live) begin
+      fail($sformatf("%s beat before any job", stream_name));
+      return;
+    end
+
+    // A beat that closes a packet cut by an abort ends the epoch's expectations
+    if (aborting && user.aborted) begin
+      if (!last) fail($sformatf("%s beat with TUSER.aborted but no TLAST", stream_name));
+      if (wide) pre_next = model.pre.size();
+      else llr_next = model.llr.size();
+      return;
+    end
+    if (wide ? pre_next >= model.pre.size() : llr_next >= model.llr.size()) begin
+      fail($sformatf(
+           "unexpected %s beat, tag %0d sof %0d last %0d", stream_name, user.tag, user.sof, last));
+      return;
+    end
+    if (wide) begin
+      expected = model.pre[pre_next];
+      pre_next++;
+    end else begin
+      expected = model.llr[llr_next];
+      llr_next++;
+    end
+    where = out_beat_text(expected);
+    width = wide ? WIDE_W : NARROW_W;
+    if (!wide) data[WIDE_W-1:NARROW_W] = '0;
+    if (data != expected.data) begin
+      first_byte = -1;
+      for (int b = 0; b < width / 8 && first_byte < 0; b++) begin
+        if (data[8*b+:8] != expected.data[8*b+:8]) first_byte = b;
+      end
+      fail($sformatf(
+           "%s data, %s: first differing byte %0d, expected %h seen %h",
+           stream_name,
+           where,
+           first_byte,
+           expected.data[8*first_byte+:8],
+           data[8*first_byte+:8]
+           ));
+    end
+    if (!wide && keep != expected.keep) begin
+      fail($sformatf("%s TKEEP, %s: expected %h seen %h", stream_name, where, expected.keep, keep));
+    end
+    if (user != expected.user) begin
+      fail($sformatf("%s TUSER, %s: expected %h seen %h", stream_name, where, expected.user, user));
+    end
+    if (last != expected.last) begin
+      fail($sformatf("%s TLAST, %s: expected %0d seen %0d", stream_name, where, expected.last, last
+           ));
+    end
+
+    last_out[expected.job] = cycle;
+    if (!wide) last_llr_cycle = cycle;
+    if (expected.re_last && re_in_cycle.exists(re_key(expected.job, expected.re))) begin
+      latency = cycle - re_in_cycle[re_key(expected.job, expected.re)];
+      if (latency > worst_latency) begin
+        worst_latency = latency;
+        worst_latency_re = expected.re;
+      end
+    end
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (llr.tvalid && llr_tready)
+        check_output(1'b0, WIDE_W'(llr.tdata), llr.tkeep, llr.tuser, llr.tlast);
+      if (pre.tvalid && pre_tready) check_output(1'b1, pre.tdata, '0, pre.tuser, pre.tlast);
+    end
+  end
+
+  // Completion records against the model, every field but cycles exactly
+  function automatic void check_record(logic [AXI_ADDR_W-1:0] entry_addr,
+                                       logic [8*RECORD_BYTES-1:0] entry_data,
+                                       logic [1:0] entry_resp);
+    record_t seen;
+    record_t expected;
+    record_t seen_masked;
+    int j;
+    longint measured;
+    int slot;
+    logic [AXI_ADDR_W-1:0] address;
+    last_progress = cycle;
+    seen = record_t'(entry_data);
+    slot = records_written % cpl_size;
+    address = CPL_BASE + 64'(RECORD_BYTES) * 64'(slot);
+    records_written++;
+    if (entry_addr != address) begin
+      fail($sformatf(
+           "record %0d written at %h, expected %h", records_written - 1, entry_addr, address));
+    end
+    if (entry_resp != 2'b00) begin
+      pending_error_code.push_back(int'(ERR_AXI_WRITE));
+      pending_error_index.push_back(int'(seen.index));
+    end
+    if (model == null || rec_next >= model.records.size()) begin
+      fail($sformatf("unexpected record, index %0d status %0d", seen.index, seen.status));
+      return;
+    end
+    expected = model.records[rec_next];
+    j = model.record_job[rec_next];
+    rec_next++;
+    if (expected.status == STATUS_MALFORMED || expected.status == STATUS_AXI_ERROR) begin
+      pending_error_code.push_back(int'(expected.error_code));
+      pending_error_index.push_back(int'(expected.index));
+    end
+
+    // After an abort only index, tag and status are defined
+    if (aborting && seen.status == STATUS_ABORTED) begin
+      if (seen.index != expected.index || seen.tag != expected.tag) begin
+        fail($sformatf(
+             "aborted record index %0d tag %0d, expected index %0d tag %0d",
+             seen.index,
+             seen.tag,
+             expected.index,
+             expected.tag
+             ));
+      end
+      return;
+    end
+
+    seen_masked = seen;
+    seen_masked.cycles = expected.cycles;
+    if (seen_masked != expected) begin
+      fail($sformatf("record of job %0d differs", expected.index));
+      if (seen.index != expected.index)
+        fail($sformatf("  index %0d, expected %0d", seen.index, expected.index));
+      if (seen.tag != expected.tag)
+        fail($sformatf("  tag %0d, expected %0d", seen.tag, expected.tag));
+      if (seen.status != expected.status)
+        fail($sformatf("  status %0d, expected %0d", seen.status, expected.status));
+      if (seen.flags != expected.flags)
+        fail($sformatf("  flags %b, expected %b", seen.flags, expected.flags));
+      if (seen.error_code != expected.error_code)
+        fail($sformatf("  error_code %0d, expected %0d", seen.error_code, expected.error_code));
+      if (seen.re_count != expected.re_count)
+        fail($sformatf("  re_count %0d, expected %0d", seen.re_count, expected.re_count));
+      if (seen.input_saturations != expected.input_saturations)
+        fail($sformatf(
+             "  input_saturations %0d, expected %0d",
+             seen.input_saturations,
+             expected.input_saturations
+             ));
+      if (seen.output_saturations != expected.output_saturations)
+        fail($sformatf(
+             "  output_saturations %0d, expected %0d",
+             seen.output_saturations,
+             expected.output_saturations
+             ));
+      if (seen.zero_columns != expected.zero_columns)
+        fail($sformatf("  zero_columns %0d, expected %0d", seen.zero_columns, expected.zero_columns
+             ));
+      if (seen.framing_errors != expected.framing_errors)
+        fail($sformatf(
+             "  framing_errors %0d, expected %0d", seen.framing_errors, expected.framing_errors));
+      if (seen.tag_errors != expected.tag_errors)
+        fail($sformatf("  tag_errors %0d, expected %0d", seen.tag_errors, expected.tag_errors));
+      for (int u = 0; u < MAX_LAYERS; u++) begin
+        if (seen.sinr_mean[u] != expected.sinr_mean[u]) begin
+          fail($sformatf(
+               "  sinr_mean[%0d] %h, expected %h", u, seen.sinr_mean[u], expected.sinr_mean[u]));
+        end
+      end
+      if (seen.reserved_2 != 0 || seen.reserved_8 != 0 || seen.reserved_32 != 0)
+        fail("  reserved bytes not zero");
+    end
+
+    // A job still sending well after the abort must not complete normally
+    if (aborting && abort_cycle >= 0 && expected.status == STATUS_OK &&
+        last_out[j] > abort_cycle + ABORT_SLACK) begin
+      fail($sformatf(
+           "job %0d completed with status OK, last output beat %0d cycles after the abort",
+           expected.index,
+           last_out[j] - abort_cycle
+           ));
+    end
+
+    // Cycles from the first accepted input beat to the last output beat
+    if (expected.status == STATUS_OK) begin
+      if (first_in[j] < 0 || last_out[j] < 0) begin
+        if (seen.cycles != 0 && expected.re_count != 0 && first_in[j] >= 0) begin
+          fail($sformatf("job %0d: record cycles %0d without output", expected.index, seen.cycles));
+        end
+      end else begin
+        measured = last_out[j] - first_in[j];
+        if (longint'(seen.cycles) > measured + CYCLES_TOLERANCE ||
+            longint'(seen.cycles) + CYCLES_TOLERANCE < measured) begin
+          fail($sformatf(
+               "job %0d: record cycles %0d, measured %0d (first rx %0d, chan %0d, sym %0d, last out %0d)",
+               expected.index,
+               seen.cycles,
+               measured,
+               first_in_stream[j][STREAM_RX],
+               first_in_stream[j][STREAM_CHAN],
+               first_in_stream[j][STREAM_SYM],
+               last_out[j]
+               ));
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk_i) begin
+    while (u_mem.write_addr.size() > 0) begin
+      check_record(u_mem.write_addr.pop_front(), u_mem.write_data.pop_front(),
+                   u_mem.write_resp.pop_front());
+    end
+  end
+
+  // Watchdog
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk_i) begin
+    if (model != null && cycle - last_progress > longint'(knob("watchdog", 20000))) begin
+      fail($sformatf(
+           "watchdog: no progress for %0d cycles; %0d/%0d LLR beats, %0d/%0d precoded beats, %0d/%0d records",
+           knob(
+               "watchdog", 20000
+           ),
+           llr_next,
+           model.llr.size(),
+           pre_next,
+           model.pre.size(),
+           rec_next,
+           model.records.size()
+           ));
+      finish_test();
+    end
+    if (cycle > longint'(knob("max_cycles", 4000000))) begin
+      fail("cycle limit reached");
+      finish_test();
+    end
+  end
+
+  // Progress on the AXI4 port counts for the watchdog
+  always @(posedge clk_i) begin
+    if ((axi_req.ar_valid && axi_rsp.ar_ready) || (axi_rsp.r_valid && axi_req.r_ready) ||
+        (axi_req.aw_valid && axi_rsp.aw_ready) || (axi_req.w_valid && axi_rsp.w_ready) ||
+        (axi_rsp.b_valid && axi_req.b_ready)) begin
+      last_progress = cycle;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port assertions
+  // ---------------------------------------------------------------------------
+
+  int unsigned edges_after_reset;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) edges_after_reset <= 0;
+    else if (edges_after_reset < 7) edges_after_reset <= edges_after_reset + 1;
+  end
+
+  function automatic void assertion_failed(string name);
+    fail($sformatf("assertion %s", name));
+  endfunction
+
+  logic quiet_ports;
+  assign quiet_ports = !(rx_tready || chan_tready || sym_tready || llr.tvalid || pre.tvalid ||
+                         axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid ||
+                         axi_req.b_ready || axi_req.r_ready || apb_rsp.pready);
+
+  // Ready and valid outputs stay low in reset and up to the second edge after it. The first edge
+  // after time zero is skipped because random initial state reaches the ports until a clock
+  // edge has applied the reset.
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) edges_after_reset < 2 && cycle > 0 |-> quiet_ports)
+  else assertion_failed("ready or valid output high in reset or in the two edges after");
+
+  a_pready_no_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   edges_after_reset >= 2 && apb_req.psel && apb_req.penable |-> apb_rsp.pready)
+  else
+    assertion_failed($sformatf(
+                     "PREADY low in an access phase at rising edge %0d after reset",
+                     $sampled(
+                         edges_after_reset
+                     ) + 1
+                     ));
+
+  a_llr_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   llr.tvalid && !llr_tready |=> llr.tvalid && $stable(
+      llr
+  ))
+  else assertion_failed("LLR beat changed or withdrawn before TREADY");
+
+  a_pre_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pre.tvalid && !pre_tready |=> pre.tvalid && $stable(
+      pre
+  ))
+  else assertion_failed("precoded beat changed or withdrawn before TREADY");
+
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   axi_req.ar_valid && !axi_rsp.ar_ready |=> axi_req.ar_valid &&
+                   $stable(
+      axi_req.ar
+  ))
+  else assertion_failed("AR changed or withdrawn before ARREADY");
+
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   axi_req.aw_valid && !axi_rsp.aw_ready |=> axi_req.aw_valid &&
+                   $stable(
+      axi_req.aw
+  ))
+  else assertion_failed("AW changed or withdrawn before AWREADY");
+
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   axi_req.w_valid && !axi_rsp.w_ready |=> axi_req.w_valid &&
+                   $stable(
+      axi_req.w
+  ))
+  else assertion_failed("W changed or withdrawn before WREADY");
+
+  // ---------------------------------------------------------------------------
+  // Register access
+  // ---------------------------------------------------------------------------
+
+  task automatic reg_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
+    logic error;
+    u_apb.write(addr, data, error);
+    if (error) fail($sformatf("PSLVERR on write to %h", addr));
+  endtask
+
+  task automatic reg_read(logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+    logic error;
+    u_apb.read(addr, data, error);
+    if (error) fail($sformatf("PSLVERR on read of %h", addr));
+  endtask
+
+  task automatic reg_expect(logic [APB_ADDR_W-1:0] addr, logic [31:0] expected, string name);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if (data !== expected) fail($sformatf("%s reads %h, expected %h", name, data, expected));
+  endtask
+
+  function automatic logic [31:0] bit_order_word(bit_order_table_t table_value, int w);
+    logic [31:0] word;
+    for (int o = 0; o < 4; o++) word[8*o+:8] = table_value[w/2][4*(w%2)+o];
+    return word;
+  endfunction
+
+  task automatic write_bit_order();
+    for (int w = 0; w < 8; w++) reg_write(REG_BIT_ORDER + 12'(4 * w), bit_order_word(bit_order, w));
+  endtask
+
+  // Reset values, then the rings and the job settings
+  task automatic program_block();
+    logic [31:0] data;
+    logic error;
+    logic [31:0] config_value;
+    bit_order_table_t canonical;
+
+    canonical = reset_bit_order();
+    config_value = {
+      11'(CFG.num_bundles),
+      5'(CFG.max_layers),
+      7'(CFG.max_antennas),
+      5'(CFG.num_contexts),
+      4'(CFG.num_lanes)
+    };
+    reg_expect(REG_ID, LDG_ID_VALUE, "ID");
+    reg_expect(REG_CONFIG, config_value, "CONFIG");
+    reg_expect(REG_STATUS, 32'd0, "STATUS after reset");
+    reg_expect(REG_SPLIT, 32'd144, "SPLIT after reset");
+    reg_expect(REG_DESC_CONS, 32'd0, "DESC_CONS after reset");
+    reg_expect(REG_CPL_PROD, 32'd0, "CPL_PROD after reset");
+    reg_expect(REG_JOBS_DONE, 32'd0, "JOBS_DONE after reset");
+    for (int w = 0; w < 8; w++) begin
+      reg_expect(REG_BIT_ORDER + 12'(4 * w), bit_order_word(canonical, w), "BIT_ORDER after reset");
+    end
+    u_apb.read(12'h04C, data, error);
+    if (!error || data != 0)
+      fail($sformatf("unlisted offset 0x04C reads %h, PSLVERR %0d", data, error));
+
+    reg_write(REG_DESC_BASE_LO, DESC_BASE[31:0] | 32'h3f);
+    reg_expect(REG_DESC_BASE_LO, DESC_BASE[31:0], "DESC_BASE_LO low bits");
+    reg_write(REG_DESC_BASE_HI, DESC_BASE[63:32]);
+    reg_write(REG_DESC_SIZE, desc_size);
+    reg_write(REG_CPL_BASE_LO, CPL_BASE[31:0] | 32'h7f);
+    reg_expect(REG_CPL_BASE_LO, CPL_BASE[31:0], "CPL_BASE_LO low bits");
+    reg_write(REG_CPL_BASE_HI, CPL_BASE[63:32]);
+    reg_write(REG_CPL_SIZE, cpl_size);
+    if (knob("split", 144) != 144) reg_write(REG_SPLIT, knob("split", 144));
+    if (have_bit_order && knob("bit_order_from", 0) == 0) write_bit_order();
+    reg_write(REG_IRQ_ENABLE, knob("irq_poll", 0) != 0 ? 32'h0 : 32'h7);
+    reg_write(REG_CTRL, 1 << CTRL_ENABLE);
+  endtask
+
+  // Reset with every peer
+  task automatic assert_reset();
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    epoch_live = 1'b0;
+    u_rx_source.flush();
+    u_chan_source.flush();
+    u_sym_source.flush();
+    u_mem.reads.delete();
+    u_mem.write_addr.delete();
+    u_mem.write_data.delete();
+    u_mem.write_resp.delete();
+    records_written = 0;
+    desc_prod = 0;
+    pending_error_code.delete();
+    pending_error_index.delete();
+  endtask
+
+  // Release, optionally with an APB access in the first cycle after
+  task automatic release_reset(bit first_cycle);
+    logic error;
+    logic [31:0] data;
+    repeat (8) @(negedge clk_i);
+    rst_ni = 1'b1;
+    if (first_cycle) begin
+      u_apb.write(REG_IRQ_ENABLE, 32'h5, error, 1'b1);
+      if (error) fail("PSLVERR on the write in the first cycle after reset");
+      u_apb.read(REG_IRQ_ENABLE, data, error);
+      if (data != 32'h5)
+        fail($sformatf("write in the first cycle after reset lost, IRQ_ENABLE %h", data));
+    end else begin
+      repeat (3) @(negedge clk_i);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Software: descriptors, interrupts, completion ring
+  // ---------------------------------------------------------------------------
+
+  // A table written between two acceptances applies from the second job on
+  bit bit_order_pending = 1'b0;
+
+  task automatic post_descriptors(epoch_data epoch);
+    logic [31:0] consumer;
+    int slot;
+    int count;
+    int limit;
+    count = 0;
+    if (posted >= epoch.descs.size()) return;
+    reg_read(REG_DESC_CONS, consumer);
+    if (bit_order_pending && posted == knob(
+            "bit_order_from", 0
+        ) && int'(consumer[15:0]) == posted) begin
+      write_bit_order();
+      bit_order_pending = 1'b0;
+    end
+    limit = bit_order_pending ? knob("bit_order_from", 0) : epoch.descs.size();
+    while (posted < limit &&
+           (desc_prod - int'(consumer[15:0]) + desc_size) % desc_size < desc_size - 1) begin
+      slot = epoch.desc_index[posted];
+      if (slot != desc_prod) begin
+        $fatal(1, "descriptor index %0d does not follow ring position %0d",
+               epoch.desc_index[posted], desc_prod);
+      end
+      for (int w = 0; w < DESC_BYTES / 8; w++) begin
+        u_mem.write_word(DESC_BASE + 64'(DESC_BYTES * slot + 8 * w), epoch.descs[posted][64*w+:64]);
+      end
+      posted_slots.push_back(slot);
+      desc_prod = (desc_prod + 1) % desc_size;
+      posted++;
+      count++;
+    end
+    if (count > 0) reg_write(REG_DESC_PROD, desc_prod);
+  endtask
+
+  task automatic service_irq(bit polled);
+    logic [31:0] status;
+    logic [31:0] info;
+    logic [31:0] block_status;
+    logic [31:0] producer;
+    int code;
+    int index;
+    reg_read(REG_IRQ_STATUS, status);
+    if (status[IRQ_W-1:0] == 0) begin
+      if (!polled) fail("irq_o high with no enabled IRQ_STATUS bit");
+      return;
+    end
+    reg_write(REG_IRQ_STATUS, status);
+
+    if (status[IRQ_JOB_DONE] && knob("cpl_hold", 0) == 0) begin
+      reg_read(REG_CPL_PROD, producer);
+      reg_write(REG_CPL_CONS, producer);
+    end
+
+    if (status[IRQ_ERROR]) begin
+      reg_read(REG_ERROR_INFO, info);
+      reg_read(REG_STATUS, block_status);
+      if (!block_status[STATUS_HALTED]) fail("ERROR interrupt without STATUS.HALTED");
+      if (pending_error_code.size() == 0) begin
+        fail($sformatf("unexpected ERROR interrupt, ERROR_INFO %h", info));
+        code  = int'(info[7:0]);
+        index = int'(info[31:16]);
+      end else begin
+        code  = pending_error_code.pop_front();
+        index = pending_error_index.pop_front();
+        if (info[7:0] != 8'(code) || info[31:16] != 16'(index)) begin
+          fail($sformatf("ERROR_INFO %h, expected code %0d index %0d", info, code, index));
+        end
+      end
+      if (code != int'(ERR_AXI_WRITE)) reg_write(REG_DESC_CONS, (index + 1) % desc_size);
+      reg_write(REG_CTRL, (1 << CTRL_ENABLE) | (1 << CTRL_RESTART));
+      reg_read(REG_STATUS, block_status);
+      if (block_status[STATUS_HALTED]) fail("STATUS.HALTED stays set after RESTART");
+    end
+
+    if (status[IRQ_ABORT_DONE]) begin
+      if (!aborting) fail("ABORT_DONE without an abort");
+      abort_done = 1'b1;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Epochs
+  // ---------------------------------------------------------------------------
+
+  function automatic bit epoch_complete();
+    return rec_next == model.records.size() && llr_next == model.llr.size() &&
+        pre_next == model.pre.size();
+  endfunction
+
+  function automatic void build_model(epoch_data epoch);
+    model = new();
+    model.split = knob("split", 144);
+    model.num_bundles = CFG.num_bundles;
+    model.cancelled = cancelled_carry;
+    foreach (epoch.descs[n]) begin
+      model.bit_order = (have_bit_order && n >= knob("bit_order_from", 0)) ? bit_order :
+          reset_bit_order();
+      model.add_descriptor(epoch.desc_index[n], epoch.descs[n], epoch.desc_index[n] == knob(
+                           "read_error_index", -1));
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      foreach (epoch.beats[s][n]) model.add_beat(s, epoch.beats[s][n]);
+    end
+    model.run();
+    llr_next = 0;
+    pre_next = 0;
+    rec_next = 0;
+    first_in.delete();
+    first_in_stream.delete();
+    last_out.delete();
+    foreach (model.jobs[j]) begin
+      first_in.push_back(-1);
+      first_in_stream.push_back('{-1, -1, -1});
+      last_out.push_back(-1);
+    end
+    re_in_cycle.delete();
+  endfunction
+
+  // Expected outputs of an epoch, for the accuracy reports
+  function automatic void dump_model(int fd, int e);
+    foreach (model.llr[n]) begin
+      $fdisplay(fd, "llr %0d %0d %0d %h %h", e, model.jobs[model.llr[n].job].index,
+                model.llr[n].re, model.llr[n].keep, model.llr[n].data[NARROW_W-1:0]);
+    end
+    foreach (model.pre[n]) begin
+      $fdisplay(fd, "pre %0d %0d %0d %h", e, model.jobs[model.pre[n].job].index, model.pre[n].re,
+                model.pre[n].data);
+    end
+    foreach (model.records[n]) $fdisplay(fd, "record %0d %h", e, model.records[n]);
+  endfunction
+
+  task automatic push_beats(epoch_data epoch);
+    int id;
+    source_base[STREAM_RX]   = u_rx_source.pushed;
+    source_base[STREAM_CHAN] = u_chan_source.pushed;
+    source_base[STREAM_SYM]  = u_sym_source.pushed;
+    foreach (epoch.beats[STREAM_RX][n]) begin
+      id = u_rx_source.push(
+          epoch.beats[STREAM_RX][n].data,
+          epoch.beats[STREAM_RX][n].user,
+          epoch.beats[STREAM_RX][n].last
+      );
+    end
+    foreach (epoch.beats[STREAM_CHAN][n]) begin
+      id = u_chan_source.push(
+          epoch.beats[STREAM_CHAN][n].data,
+          epoch.beats[STREAM_CHAN][n].user,
+          epoch.beats[STREAM_CHAN][n].last
+      );
+    end
+    foreach (epoch.beats[STREAM_SYM][n]) begin
+      id = u_sym_source.push(
+          NARROW_W'(epoch.beats[STREAM_SYM][n].data),
+          epoch.beats[STREAM_SYM][n].user,
+          epoch.beats[STREAM_SYM][n].last
+      );
+    end
+  endtask
+
+  function automatic void hold_sources(bit rx_hold, bit chan_hold);
+    u_rx_source.hold   = rx_hold;
+    u_sym_source.hold  = rx_hold;
+    u_chan_source.hold = chan_hold;
+  endfunction
+
+  // Runs epoch e until its outputs and records are complete or the next epoch's trigger
+  task automatic run_epoch(int e);
+    epoch_data epoch;
+    epoch_data next;
+    bit after_reset;
+    bit first_cycle;
+    bit pushed_early;
+    longint release_cycle;
+    longint next_cons_update;
+    bit stop;
+    bit stream_hold;
+
+    epoch = epochs[e];
+    next = (e + 1 < epochs.size()) ? epochs[e+1] : null;
+    after_reset = epoch.kind != "abort";
+    first_cycle = knob("first_cycle", 0) != 0;
+    pushed_early = 1'b0;
+    $display("epoch %0d (%s): %0d descriptors, %0d/%0d/%0d rx/chan/sym beats", e, epoch.kind,
+             epoch.descs.size(), epoch.beats[STREAM_RX].size(), epoch.beats[STREAM_CHAN].size(),
+             epoch.beats[STREAM_SYM].size());
+
+    if (after_reset) begin
+      assert_reset();
+      for (int tag = 0; tag < 256; tag++) cancelled_carry[tag] = 1'b0;
+    end
+    build_model(epoch);
+    $display("model: %0d LLR beats, %0d precoded beats, %0d records", model.llr.size(),
+             model.pre.size(), model.records.size());
+
+    bit_order_pending = have_bit_order && knob("bit_order_from", 0) > 0;
+    if (after_reset) begin
+      posted = 0;
+      posted_slots.delete();
+      if (first_cycle) begin
+        push_beats(epoch);
+        pushed_early = 1'b1;
+        hold_sources(1'b0, 1'b0);
+        epoch_live = 1'b1;
+      end
+      release_reset(first_cycle);
+      program_block();
+    end else begin
+      posted = 0;
+    end
+    aborting   = 1'b0;
+    abort_done = 1'b0;
+    epoch_live = 1'b1;
+
+    // Streams, held back where the case asks
+    if (!pushed_early) begin
+      hold_sources(knob("rx_after_chan", 0) != 0 || knob("stream_delay", 0) != 0, knob(
+                   "stream_delay", 0) != 0);
+      push_beats(epoch);
+    end
+    post_descriptors(epoch);
+    release_cycle = cycle + longint'(knob("stream_delay", 0));
+    next_cons_update = cycle + longint'(knob("cpl_hold", 0));
+    last_progress = cycle;
+
+    stop = 1'b0;
+    while (!stop) begin
+      @(negedge clk_i);
+      if (!pushed_early) begin
+        stream_hold = knob("stream_delay", 0) != 0 && cycle < release_cycle;
+        hold_sources(stream_hold || (knob("rx_after_chan", 0) != 0 && !u_chan_source.idle()),
+                     stream_hold);
+      end
+      if (posted < epoch.descs.size() && cycle % 64 == 0) post_descriptors(epoch);
+      if (knob("irq_poll", 0) != 0) begin
+        if (irq) fail("irq_o high with every IRQ_ENABLE bit clear");
+        if (cycle % 64 == 0) service_irq(1'b1);
+      end else if (irq) begin
+        service_irq(1'b0);
+      end
+      if (knob("cpl_hold", 0) != 0 && cycle >= next_cons_update) begin
+        reg_write(REG_CPL_CONS, records_written % cpl_size);
+        next_cons_update = cycle + longint'(knob("cpl_hold", 0));
+      end
+
+      // Reset or abort of the next epoch
+      if (next != null && outputs_seen >= next.trigger) begin
+        if (next.kind == "reset") begin
+          $display("reset after %0d output beats", outputs_seen);
+          stop = 1'b1;
+        end else if (next.kind == "abort" && !aborting) begin
+          aborting = 1'b1;
+          reg_write(REG_CTRL, (1 << CTRL_ENABLE) | (1 << CTRL_ABORT));
+          abort_cycle = cycle;
+          $display("abort at cycle %0d after %0d output beats", cycle, outputs_seen);
+        end
+      end
+      if (aborting && abort_done) begin
+        if (rec_next != model.records.size()) begin
+          fail($sformatf(
+               "ABORT_DONE with %0d of %0d records written", rec_next, model.records.size()));
+        end
+        foreach (model.jobs[j]) cancelled_carry[model.jobs[j].job.tag] = 1'b1;
+        stop = 1'b1;
+      end
+      if (!aborting && epoch_complete() && (next == null || next.kind == "start")) stop = 1'b1;
+      if (!aborting && epoch_complete() && next != null && next.kind != "start") begin
+        fail($sformatf("epoch %0d completed before its %s trigger", e, next.kind));
+        stop = 1'b1;
+      end
+
+    end
+    outputs_seen = 0;
+  endtask
+
+  // Drain, final register and port checks
+  task automatic final_checks();
+    logic [31:0] data;
+    repeat (300) @(negedge clk_i);
+    if (knob("irq_poll", 0) != 0) service_irq(1'b1);
+    while (irq) begin
+      service_irq(1'b0);
+      @(negedge clk_i);
+    end
+    if (!epoch_complete()) fail("outputs or records missing at the end");
+    reg_expect(REG_JOBS_DONE, records_written, "JOBS_DONE");
+    reg_expect(REG_CPL_PROD, records_written % cpl_size, "CPL_PROD");
+    reg_read(REG_STATUS, data);
+    if (data[STATUS_BUSY] || data[STATUS_HALTED] || data[STATUS_ABORTING]) begin
+      fail($sformatf("STATUS %h at the end", data));
+    end
+    if (u_mem.reads.size() != posted_slots.size()) begin
+      fail($sformatf(
+           "%0d descriptor fetches for %0d descriptors", u_mem.reads.size(), posted_slots.size()));
+    end else begin
+      foreach (posted_slots[n]) begin
+        if (u_mem.reads[n] != DESC_BASE + 64'(DESC_BYTES * posted_slots[n])) begin
+          fail($sformatf(
+               "fetch %0d at %h, expected ring slot %0d", n, u_mem.reads[n], posted_slots[n]));
+        end
+      end
+    end
+    foreach (u_mem.protocol_messages[n]) fail($sformatf("AXI4: %s", u_mem.protocol_messages[n]));
+    if (invariant_failures != 0) begin
+      fail($sformatf(
+           "model residual invariant failed %0d of %0d times", invariant_failures, invariant_checks
+           ));
+    end
+  endtask
+
+  task automatic report_performance();
+    longint cycles;
+    real throughput;
+    cycles = last_llr_cycle - first_rx_cycle + 1;
+    throughput = real'(model.llr.size() > 0 ? model.jobs[0].job.re_count : 0) / real'(cycles);
+    $display(
+        "perf %s: %0d REs, %0d cycles from first rx beat to last LLR beat, %.4f RE/cycle (target 0.31)",
+        case_name, model.jobs[0].job.re_count, cycles, throughput);
+    $display(
+        "perf %s: worst latency %0d cycles from last input beat to last LLR beat (RE %0d, target 640)",
+        case_name, worst_latency, worst_latency_re);
+    if (knob("perf_check", 0) != 0) begin
+      if (throughput < 0.31) fail($sformatf("throughput %.4f below 0.31", throughput));
+      if (worst_latency > 640) fail($sformatf("latency %0d above 640", worst_latency));
+    end
+  endtask
+
+  task automatic finish_test();
+    if (errors == 0) begin
+      $display("PASS %s", case_name);
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d errors", case_name, errors);
+      $display("FAIL");
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  initial begin
+    string path;
+    string dump_path;
+    int dump_fd;
+    int unsigned seed;
+    int error_slot;
+    if (!$value$plusargs("case=%s", path)) $fatal(1, "no +case=<file>");
+    load_case(path);
+    $display("case %s from %s", case_name, path);
+
+    // Model only: write the expected outputs and stop
+    if ($value$plusargs("model_dump=%s", dump_path)) begin
+      dump_fd = $fopen(dump_path, "w");
+      if (dump_fd == 0) $fatal(1, "cannot write %s", dump_path);
+      foreach (epochs[e]) begin
+        build_model(epochs[e]);
+        dump_model(dump_fd, e);
+      end
+      $fclose(dump_fd);
+      if (invariant_failures != 0) begin
+        fail(
+            $sformatf(
+            "model residual invariant failed %0d of %0d times", invariant_failures, invariant_checks
+            ));
+      end
+      finish_test();
+    end
+
+    seed = knob("seed", 1);
+    u_rx_source.seed(seed);
+    u_chan_source.seed(seed);
+    u_sym_source.seed(seed);
+    u_llr_sink.seed(seed);
+    u_pre_sink.seed(seed);
+    u_mem.seed(seed);
+    u_rx_source.gap_percent = knob("rx_gap", 0);
+    u_chan_source.gap_percent = knob("chan_gap", 0);
+    u_sym_source.gap_percent = knob("sym_gap", 0);
+    u_llr_sink.stall_percent = knob("llr_bp", 0);
+    u_pre_sink.stall_percent = knob("pre_bp", 0);
+    u_mem.latency_max = knob("axi_latency", 4);
+    u_mem.write_error_burst = knob("write_error_record", -1);
+    desc_size = knob("desc_size", 16);
+    cpl_size = knob("cpl_size", 64);
+    if (knob("read_error_index", -1) >= 0) begin
+      error_slot = knob("read_error_index", -1) % desc_size;
+      u_mem.read_error_addr = DESC_BASE + 64'(DESC_BYTES) * 64'(error_slot);
+    end
+
+    for (int e = 0; e < epochs.size(); e++) run_epoch(e);
+    final_checks();
+    if (knob("perf", 0) != 0) report_performance();
+    finish_test();
+  end
+
+  /* verilator lint_on BLKSEQ */
+  /* verilator lint_on DECLFILENAME */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
