@@ -1,0 +1,802 @@
+Architecture
+============
+
+Ladoga-MIMO is one clock domain built around eight identical lanes. A lane
+runs optimized coordinate descent as described in "High-Throughput Data
+Detection for Massive MU-MIMO-OFDM using Coordinate Descent" (Wu, Dick,
+Cavallaro and Studer), Algorithm 1 in Section III-B, on up to 16 resource
+elements (REs) at once. It takes one coordinate step per cycle and
+interleaves the REs through a 16-stage loop, as in Section IV-A of the
+paper, to hide the dependency through the residual.
+Everything around the lanes keeps them fed with channel columns and
+received vectors and puts their results back into subcarrier order.
+
+The interface specification defines what is seen at the ports and
+registers, and the arithmetic specification defines every width, rounding
+and saturation. This document describes how the RTL in ``rtl/`` is built.
+Sizes are those of ``LDG_CFG_DEFAULT`` in ``ldg_pkg`` unless a section says
+otherwise.
+
+::
+
+                APB4 registers, interrupt               AXI4 manager (descriptors, records)
+                           |                                        |
+     +---------------------+----------------------------------------+---------------------+
+     |                                    job engine                                      |
+     +------------------------------------------------------------------------------------+
+       job slots 0 and 1 go to every unit, job done and statistics come back
+
+                                            +------------------ credits -------------------+
+                                            |                                              |
+   rx vectors    --+    +---------+   RE   +v-----------+ pass, rx data +----------+     +-+-------+
+   layer symbols --+--->| ingress |------->| dispatcher |-------------->| lane x 8 |---->| reorder |
+   channel       ------>|         |        |            |<- result pop -|          |     |         |
+                        +---------+        +------------+               +----------+     +---------+
+                             |               |       ^                    ^      |           |
+                     columns |        fills, |       | written,      fill |      | layer     | release
+                             |        closes |       | ready          bus |      | table     |
+                             v               v       |                    |      v           v
+                        +-------------------------------------------------------+   +-------------+
+                        |                    channel buffer                     |   | output side |--> LLRs or symbols
+                        +-------------------------------------------------------+   |             |--> precoded vectors
+                                                                                    +-------------+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - unit
+     - modules
+     - function
+   * - top level
+     - ``ldg_top``, ``ldg_reset_sync``
+     - reset synchronizer, port gating in reset, connections by name
+   * - job engine
+     - ``ldg_job_engine``, ``ldg_regs``, ``ldg_desc_fetch``,
+       ``ldg_record_write``
+     - APB4 registers and interrupt, descriptor fetch and checks, the two
+       job slots, completion records, tag cancellation
+   * - ingress
+     - ``ldg_ingress``, ``ldg_ingress_framer`` (one per stream),
+       ``ldg_ingress_align``
+     - beat assembly, start-of-job and tag checks, TLAST framing, exponent
+       alignment of received vectors, input statistics
+   * - channel buffer
+     - ``ldg_chan_buf``, ``ldg_chan_state``
+     - 288 bundles of 17 rows in one-port SRAM, bundle states, normalization
+       shift, fills to the lanes, layer-table write-back, release
+   * - dispatcher
+     - ``ldg_dispatch``, ``ldg_dispatch_admit``, ``ldg_dispatch_fillq``,
+       ``ldg_dispatch_quarters`` and ``ldg_ctx_seq`` (one each per lane)
+     - admission, lane and quarter choice, preprocessing allocation,
+       sequence numbers and reorder credits, one pass per lane per cycle
+   * - lane (x8)
+     - ``ldg_lane``, ``ldg_lane_tags``, ``ldg_lane_dot``,
+       ``ldg_lane_update``, ``ldg_lane_resid``, ``ldg_lane_post``,
+       ``ldg_recip`` (two), ``ldg_lane_rx_queue``, ``ldg_lane_fifo``,
+       ``ldg_lane_delay``
+     - rx queue, column store and layer tables, inner product, coordinate
+       update and projection, residual update, preprocessing post-path,
+       z/v/s store, result FIFO
+   * - reorder buffer
+     - ``ldg_reorder``
+     - results by sequence number, two write ports, release in order
+   * - output side
+     - ``ldg_out``, ``ldg_demap``, ``ldg_demap_layer``,
+       ``ldg_precode_out``, ``ldg_formatter``, ``ldg_formatter_pack``,
+       ``ldg_formatter_fifo``, ``ldg_formatter_skid``
+     - soft demapper or symbol output, precoder output, packing into beats,
+       job done, output statistics
+   * - shared
+     - ``ldg_pkg``, ``ldg_recip_tables`` (generated), ``ldg_ram_1p``,
+       ``ldg_ram_1r1w``
+     - configuration, types, constant tables, RAM wrappers
+
+Every RAM sits behind ``ldg_ram_1p`` or ``ldg_ram_1r1w``. A read and a
+write of the same address of ``ldg_ram_1r1w`` in one cycle return the old
+word, and no caller relies on anything else.
+
+What passes between units
+-------------------------
+
+Everything that belongs to a job carries the job's slot. Valid/ready pairs
+follow AXI4-Stream rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 14 40
+
+   * - from, to
+     - signal (type)
+     - handshake
+     - content
+   * - job engine, every unit
+     - ``job`` (``job_slots_t``)
+     - level
+     - checked parameters of the jobs in slots 0 and 1
+   * - ingress, dispatcher
+     - ``re`` (``re_t``)
+     - valid/ready
+     - one aligned received vector (or layer symbols in the low 512 bits),
+       with symbol, subcarrier and framing flags
+   * - ingress, channel buffer
+     - ``column`` (``column_write_t``)
+     - valid/ready
+     - one column of raw mantissas with bundle, layer index and e_h
+   * - channel buffer, dispatcher
+     - ``written`` (``bundle_event_t``)
+     - valid/ready
+     - a bundle has all its columns and needs preprocessing
+   * - channel buffer, dispatcher
+     - ``bundle_ready`` (``bundle_event_t``)
+     - pulse
+     - the bundle's layer table is written and the bundle is READY
+   * - dispatcher, channel buffer
+     - ``fill_req`` (``fill_req_t``)
+     - valid/ready
+     - copy a bundle into a lane quarter, with or without its layer table
+   * - dispatcher, channel buffer
+     - ``close`` (``bundle_event_t``)
+     - pulse
+     - the job's last RE of the bundle has been admitted
+   * - channel buffer, lanes and dispatcher
+     - ``fill`` (``fill_t``)
+     - valid only
+     - one normalized column or the layer-table row per cycle, broadcast,
+       taken by the lane named in it
+   * - lane, channel buffer
+     - ``table_wr`` (``table_write_t``)
+     - valid/ready
+     - the layer-table row and zero-column count of a preprocessed bundle
+   * - dispatcher, lane
+     - ``pass`` (``pass_t``)
+     - every cycle
+     - the pass command for the context that owns the phase
+   * - dispatcher, lane
+     - ``rx_push``, ``rx_data`` (``column_t``)
+     - push
+     - an admitted RE's vector into the lane's rx queue (data shared by all
+       lanes)
+   * - lane, reorder buffer
+     - ``result`` (``result_t``)
+     - valid/ready
+     - a finished RE with its sequence number
+   * - lane, dispatcher
+     - ``result_pop``
+     - pulse
+     - a result left the lane's result FIFO
+   * - dispatcher, reorder buffer
+     - ``meta`` (``reorder_meta_t``)
+     - pulse
+     - sequence number and framing flags of an admitted RE
+   * - reorder buffer, dispatcher
+     - ``credit``
+     - pulse
+     - one entry released
+   * - reorder buffer, output side
+     - ``release_data`` (``release_t``)
+     - valid/ready
+     - results in sequence order
+   * - output side, job engine
+     - ``done`` (``job_done_t``)
+     - valid/ready
+     - the job's last output beat has left, with its RE count
+   * - ingress, channel buffer and output side, job engine
+     - ``ingress_stats``, ``zero_columns``, ``output_stats``
+     - level per slot
+     - counts and SINR means for the completion record
+   * - job engine, ingress
+     - ``cancel_tag``, ``uncancel_tag``
+     - pulse
+     - a tag is cancelled (descriptor rejected) or accepted again
+
+The lane
+--------
+
+The loop
+~~~~~~~~
+
+A pass is one coordinate step for one layer of one RE, or one of the other
+pass kinds below. The dispatcher sends one pass command per lane per cycle,
+and context c always issues in phase c of a free-running 16-phase counter
+that all lanes share. The loop from the residual read to the residual
+write is exactly 16 stages. A context's residual leaves the last stage in
+the cycle its next pass enters, and the residual travels down the loop
+with the pass. The residuals of all 16 contexts therefore live in the loop
+registers and need no RAM. The column that a pass reads is also carried
+down the pipeline, because the residual update needs it again at stage 12
+and the column store has one read port.
+
+``ldg_lane_tags`` keeps a copy of the pass command for each stage, and each
+unit reads the context, layer and flags of its pass from the stage it works
+in. The stage numbers below are the constants at the top of ``ldg_lane``
+(``StageOperand`` 1, ``StageSymbol`` 6, ``StageTree`` 7, ``StageZRead`` 8,
+``StageZRow`` 9, ``StageDelta`` 12, ``StageResid`` 15). Stage 0 is the cycle
+in which the command is on ``pass_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - stage
+     - work
+   * - 0
+     - The command arrives. Column store read (PRE and ITER), layer-table
+       entry read, rx queue pop (first pass), demapper parameters of an
+       emitting pass copied into the demapper FIFO.
+   * - 1
+     - The column leaves the store. The vector is the residual from the loop
+       register, or for a first pass the rx queue head (uplink r = y_a,
+       sign-extended to 20 bits) or zero (downlink t, whose layer symbols go
+       into the symbol store). Operand muxes select (h, x) and register it.
+   * - 2
+     - Four real multiplies per antenna, 256 per lane.
+   * - 3
+     - Complex combine and the drop of ``PROD_DROP`` bits.
+   * - 4, 5, 6
+     - Balanced adder tree, two 36-bit levels per stage. Stage 6 also reads
+       the symbol store and aligns the regularizer for the post-path.
+   * - 7
+     - Tree result T. Shifted inner product G and the downlink symbol
+       operand. The post-path forms X = T + R_reg.
+   * - 8
+     - Operand D. The z/v store is read.
+   * - 9
+     - d_mant times D and p_u times z_u (z_u reads as zero in iteration 0).
+   * - 10
+     - Rounding by d_shift, the gain term, and the candidate deltas to the
+       upper and lower limit, formed beside the sum.
+   * - 11
+     - Sum, saturation or box clip, delta selected from the candidates.
+   * - 12
+     - New z_u written to the z/v store, a result with emit set pushed into
+       the result FIFO, the inverse square root of a norm pass stored for
+       its context. Residual update: products h_a dz, 256 per lane.
+   * - 13
+     - Complex combine and ``round_shift(Q, 11)``.
+   * - 14
+     - Subtract (uplink) or add (downlink) with 20-bit saturation.
+   * - 15
+     - The new residual is registered and returns to the loop entry.
+
+The inner-product unit is shared by the three arithmetic pass kinds, chosen
+per cycle by the operand muxes as in Section IV-A of the paper: (h_u, h_u)
+for preprocessing, (h_u, r or t) for an iteration and (t >> 5, t) for the
+downlink norm. The residual update has 256 further multipliers. Passes
+other than ITER carry the vector through unchanged.
+
+The preprocessing post-path (``ldg_lane_post``) continues past the loop,
+because its result goes into a layer table and not back into the residual.
+It counts its stages from the same stage 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - stage
+     - work
+   * - 7
+     - X = usat(T + R_reg, 36), or 2 T for a norm pass
+   * - 8 to 11
+     - first ``ldg_recip``: reciprocal of X, or inverse square root for a
+       norm pass (``RECIP_LATENCY`` is 4). rho_u and a_u are formed beside it
+   * - 12
+     - d_u, and the inverse square root of a norm pass
+   * - 13, 14
+     - T_n times R_x, then p_u with its clamp below one (exactly one in box
+       mode)
+   * - 15 to 18
+     - second ``ldg_recip``: reciprocal of p_u
+   * - 19
+     - demapper weight w_u, zero-column count and the running L_min of the
+       bundle
+   * - 20
+     - the entry is written into the quarter's layer table. After the last
+       PRE pass of a bundle, s_shift is written into every entry of the
+       bundle and the table write-back is offered
+
+Each of the two reciprocal units takes one input per cycle, and
+preprocessing passes can issue back to back.
+
+Column store and quarters
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The column store holds 32 columns of 2,048 bits in ``ldg_ram_1r1w``, as
+four quarters of eight columns. A bundle of up to 8 layers takes one
+quarter and a bundle of 9 to 16 layers takes an aligned pair (quarters 0
+and 1, or 2 and 3) named by its base quarter. A lane therefore holds up to
+four bundles of 8 layers or fewer, or two bundles of more than 8 layers,
+and the two sizes can share the store. For example, a job with U = 5
+can keep four bundles resident, and a job with U = 12 keeps one bundle in
+quarters 0 and 1 while the next fills quarters 2 and 3.
+
+The store takes one fill row per cycle while the issuing pass reads one
+column. Column row r of a fill at base quarter q goes to address 8q + r.
+Each quarter has a layer table of eight 128-bit ``layer_entry_t`` registers
+and metadata (bundle, slot, e_h, n) taken from the fill. The layer tables
+are registers, since an emitting pass reads the demapper fields of all
+layers in one cycle.
+
+Other lane storage
+~~~~~~~~~~~~~~~~~~
+
+The rx queue (``ldg_lane_rx_queue``) holds ``rx_queue_depth`` (8) vectors
+of admitted REs. The z/v store and the symbol store each hold one row of 16
+layers per context. The result FIFO holds ``result_fifo_depth`` (4)
+results. The demapper parameters of an uplink result are captured at stage
+0 of the emitting pass into a second FIFO of the same depth and merged with
+the result as it leaves. The quarter is therefore no longer needed once
+that pass has entered the loop. Downlink results carry zero demapper
+fields, and the two parts merge by OR.
+
+Lane rules
+~~~~~~~~~~
+
+The lane relies on these rules and checks them with assertions.
+
+* A context's passes arrive in its phase, a whole number of loop turns
+  apart, and a busy context issues in every turn. The lane never stalls.
+* A pass may read a quarter from the cycle after the last row of its fill
+  was on the fill bus.
+* A quarter may be refilled from the cycle after the last pass that reads
+  it, which is the pass with emit set of its last RE. A quarter in
+  preprocessing stays busy until its post-path has drained and its table
+  write-back has been taken.
+* A fill's layer-table row writes layers 0 to 7 into quarter q. It writes
+  layers 8 to 15 into quarter q + 1 only for a bundle of more than 8
+  layers. A bundle of 8 layers or fewer leaves quarter q + 1 untouched.
+* A bundle of more than 8 layers uses base quarter 0 or 2.
+* A vector pushed into the rx queue in one cycle can be popped by a first
+  pass in the next cycle.
+* The fields of a ``PASS_NONE`` command are don't-care.
+* The first flag appears only on an ITER pass with k = 0 and u = 0, and emit
+  on an ITER or NORM pass only together with last.
+* At most one table write-back is outstanding, and no PRE pass issues while
+  one is.
+
+Context sequencer and pass protocol
+-----------------------------------
+
+Each lane has one ``ldg_ctx_seq``. It keeps a record per context (state
+FREE, BUSY or DONE, slot, base quarter, sequence number, layer u,
+iteration k, a norm flag and the passes left), the metadata of the lane's
+rx queue, the lane's result-FIFO credits and the one bundle the lane is
+preprocessing. In phase c it decides for context c, in this order:
+
+1. BUSY: issue the next pass of the RE.
+2. DONE: issue ``PASS_EMIT``.
+3. FREE and the rx queue head's quarter is filled: admit the head and issue
+   its first pass in the same phase.
+4. Owner free and not admitting, a bundle in preprocessing and its quarter
+   filled: issue the next ``PASS_PRE``.
+5. Otherwise ``PASS_NONE``.
+
+``pass_o`` is a register, and the lane sees the command one cycle after the
+decision. Because context c of each lane issues in the same phase, results
+from context c of several lanes can reach the reorder buffer in the same
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - kind
+     - what the lane does
+   * - ``PASS_NONE``
+     - nothing
+   * - ``PASS_PRE``
+     - h_u^H h_u of column u, then the post-path into the quarter's layer
+       table. ``last`` marks layer U - 1
+   * - ``PASS_ITER``
+     - one coordinate step of layer u in iteration k, and the residual
+       update
+   * - ``PASS_NORM``
+     - t^H t and its inverse square root, downlink only, after the last
+       iteration
+   * - ``PASS_EMIT``
+     - no arithmetic. The residual (t) is carried through and the finished
+       result is offered again
+
+Passes of one RE run u = 0 .. U - 1 inside k = 0 .. K - 1, and a downlink RE
+adds one norm pass. An RE takes U K passes uplink and U K + 1 downlink.
+``first`` is set on the admitting pass, which pops the rx queue. ``last`` is
+set on the final arithmetic pass (ITER with k = K - 1 and u = U - 1 uplink,
+NORM downlink). ``emit`` is set on the final pass, or on a ``PASS_EMIT``,
+only when the sequencer holds a result-FIFO credit for its lane. Credits
+start at ``result_fifo_depth``, drop by one per emit and return one per
+result that leaves the lane. A final pass without a credit leaves the
+context DONE, and the context then issues ``PASS_EMIT`` once per turn until
+a credit is there. The context becomes FREE after the pass that carries
+emit, and the RE stops counting as a user of its quarter in the cycle that
+pass enters the lane.
+
+For example, a downlink RE with U = 2 and K = 2 admitted into context 5
+issues ITER (u 0, k 0, first), ITER (u 1, k 0), ITER (u 0, k 1), ITER (u 1,
+k 1) and NORM (last, emit), in five consecutive visits of phase 5, if a
+credit is there for the norm pass. Its result enters the result FIFO at
+stage 12 of the norm pass.
+
+Admission control
+-----------------
+
+REs of a job arrive in a fixed order (symbols, and subcarriers ascending
+inside a symbol). ``ldg_dispatch_admit`` therefore knows the bundle of the
+next RE and plans its lane before the RE arrives. The plan is registered
+and drives ``re_ready``. The ingress takes an RE's last beat from the
+stream only in the cycle the dispatcher accepts the RE. An RE that is not
+yet admitted waits upstream, and that time does not count against the
+latency.
+
+The plan picks one lane by a key of three parts, compared in this order:
+the lane holds the bundle (a quarter holds or is filling this bundle of
+this slot with its table), the lane holds it or has an idle quarter (an
+idle aligned pair for U > 8), and the lane's spare. Ties go to the lower
+lane number. Each RE is placed separately. When the lane that holds a
+bundle runs out of spare, the next REs of the bundle go to a second lane.
+
+Spare is the number of the lane's contexts that will be free within a
+window, minus the REs already queued for the lane. A context's remaining
+time is exact (16 cycles per pass left plus the distance to its phase), and
+the sequencer counts the contexts whose next RE would start within the
+window. The window is ``admission_bound`` (160) minus two loop turns, 128
+cycles. One turn covers the queue head waiting for its fill and the
+one-cycle lag of the count, the other a result that finds no credit and
+keeps its context for one more turn. The count is taken one cycle late and
+also subtracts the pops of this and the last cycle, which can only
+understate the spare.
+
+An RE is accepted only when all of the following hold:
+
+* its job slot has been valid for two cycles and has not yet admitted its
+  last RE,
+* its bundle is READY for the slot (a ``bundle_ready`` event was seen),
+* a lane with spare above zero and room in its rx queue holds the bundle
+  or has an idle quarter,
+* a reorder credit is free (256 after reset),
+* the fill queue has room (fewer than 4 entries),
+* no preprocessing allocation is made in the same cycle,
+* if a written bundle has waited 64 cycles for a lane, the chosen lane
+  already holds the RE's bundle (see the next section), and
+* no RE was accepted in the previous cycle. At most one RE is accepted
+  every two cycles, which matches the two beats of a received vector.
+
+On acceptance the RE takes the next sequence number (modulo 256) and one
+credit, its metadata goes to the reorder buffer, its vector goes into the
+lane's rx queue in the next cycle, and its quarter gains a user. If the
+lane had to take a new quarter, the quarter is marked FILLING and a fill
+with the layer table joins the fill queue. If this is the last RE of its
+bundle in the job's last symbol, a close joins the same queue. The queue
+sends a close only after all fills ahead of it have been accepted by the
+channel buffer, so a close never overtakes a fill of its bundle.
+
+The dispatcher asserts the bound it promises: no RE's first pass comes more
+than ``admission_bound`` cycles after the RE was accepted, which includes
+the wait for its phase and for its fill.
+
+Quarters as the dispatcher sees them
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ldg_dispatch_quarters`` tracks each quarter of its lane as FREE, FILLING
+or RESIDENT, with its bundle, slot, a preprocessing flag, a table-valid
+flag and a count of users. The users are the REs admitted to the quarter
+that have not yet issued their emitting pass. A quarter becomes RESIDENT
+when the last row of its fill is seen on the fill bus. A resident quarter
+with no users and no preprocessing is idle and can be given to another
+bundle. Free quarters are taken before idle ones. A quarter whose job slot
+has been cleared is marked stale. A later job in the same slot does not
+match it, although the quarter can still be reused. A quarter with users or in
+preprocessing is never given away.
+
+Preprocessing in the background
+-------------------------------
+
+Preprocessing runs once per bundle and job as soon as the channel buffer
+has written the bundle, in lane phases that no RE needs.
+
+1. The channel buffer queues a ``written`` event (up to 4).
+2. The dispatcher takes one event at a time and gives the bundle to a lane
+   with no bundle in preprocessing and an idle quarter (or pair), in
+   rotating order, in a cycle with no RE acceptance and an empty fill
+   queue. The quarter is marked FILLING with the preprocessing flag, and a
+   fill without the table is requested.
+3. When the quarter is filled, the lane's sequencer issues ``PASS_PRE`` for
+   layers 0 to U - 1 in phases whose context is free and not admitting.
+4. The post-path writes each layer's entry into the quarter's layer table
+   at stage 20. After the last layer the lane offers the whole row on
+   ``table_wr``.
+5. The channel buffer writes the row into the bundle's row 16, marks the
+   bundle READY and sends ``bundle_ready``. The dispatcher marks the bundle
+   ready for its slot, and the quarter keeps the bundle with a valid table.
+   REs of that bundle can then use this lane without another fill.
+
+If a written bundle finds no lane for 64 cycles, admission stops taking new
+quarters (REs of resident bundles still go) until one frees up. The
+zero-column count travels with the table write-back and is summed per job
+slot in the channel buffer.
+
+Channel buffer
+--------------
+
+The buffer keeps ``num_bundles`` (288) bundles in one ``ldg_ram_1p`` of
+2,048-bit rows. Bundle b uses rows 17 b to 17 b + 16. Rows 0 to 15 hold the
+raw column mantissas and row 16 holds the layer table. Each bundle has a
+set of state registers in ``ldg_chan_state``, and no release or lookup
+searches the array.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - state
+     - entered when
+     - left when
+   * - FREE
+     - reset, or the release below
+     - the first column of the bundle is written (slot and e_h recorded)
+   * - FILLING
+     - first column written
+     - the last column is written
+   * - WRITTEN
+     - last column written. n is recorded and a ``written`` event queued
+     - the lane's layer table is written into row 16
+   * - READY
+     - layer table written, ``bundle_ready`` sent
+     - the bundle is closed and no fill of it is pending, then FREE
+
+The writer holds one column. The first column of a bundle waits until the
+bundle is FREE, so the next job's channel fills in behind the readers of
+the current one. While the bundle is written we OR the magnitudes of its
+active components, because the leading one of the OR is the leading one of
+the largest magnitude, and n follows from it when the last column is
+written.
+
+The SRAM port serves fills first, then layer-table writes, then column
+writes. A fill reads rows 0 to U - 1 and, if requested, row 16. The buffer
+keeps one fill in service and one waiting, and back-to-back fills stream
+without a gap. The first row reaches the fill bus three cycles after the
+buffer accepts an idle request, and the rows follow one per cycle. Column
+rows are normalized on the way out (``round_shift(H, -n)``, inactive
+antennas zero). Layer-table write-backs from the eight lanes are taken in
+rotating order, one at a time.
+
+A bundle is released when the dispatcher has closed it (the job's last RE
+of the bundle in the job's last symbol has been admitted) and all fills
+of it accepted before the close have read their last row. A lane that
+keeps a copy of the bundle needs nothing more from the buffer. Up to three
+fills of one bundle can be pending.
+
+Job slots and job changes
+-------------------------
+
+The job engine loads checked jobs into slots 0, 1, 0, 1 in descriptor
+order. A slot's parameters stay stable while its valid bit is set. When the
+output side reports the job's last beat, the engine copies the job's
+statistics and clears the slot's valid bit. The ingress and the channel
+buffer clear their counts for the slot when the valid bit falls, and the
+output side clears its counts with the first RE of the next job in the slot.
+The slot is loaded again only after the job's record has been written. A
+third job therefore waits until the first has its record.
+
+Each unit follows the jobs with local slot pointers. The ingress has one
+for the RE streams (received vectors for uplink jobs, layer symbols for
+downlink jobs) and one for the channel stream, and the dispatcher has one
+for admission. Everything in flight carries its slot bit: columns, bundle
+events, fills, quarters, pass commands, contexts, results, reorder entries
+and released results. Lanes read the mode, U, K and B of each pass from
+``job[slot]``.
+
+Jobs therefore change without draining. The channel of job N + 1 can fill
+FREE bundles as soon as its descriptor is accepted. REs of job N + 1 are
+admitted as soon as job N's last RE has been admitted, once the new slot
+has been valid for two cycles and its first bundle is READY. Contexts of
+both jobs, of any mode, layer count or iteration count, then run side by
+side in the lanes. The dispatcher does not reuse a slot whose job has
+admitted its last RE until the engine has cleared and reloaded it.
+
+Output side
+-----------
+
+The reorder buffer has ``reorder_depth`` (256) entries indexed by the
+sequence number. Results are written into two banks chosen by the low bit
+of the sequence number, each a 128-entry ``ldg_ram_1r1w`` with a separate
+write port, and lanes that want the same bank are served in rotating order.
+The slot and framing flags come from the dispatcher at admission. The
+reader releases the head entry once it is written, through a two-entry
+output buffer, and returns one credit per release. Because each admitted
+RE owns its entry, a lane's result is not refused for lack of space.
+
+``ldg_out`` routes each released result. An uplink RE goes through the
+demapper as one half of eight layers, or two halves on consecutive cycles
+for U > 8. A downlink RE goes through the precoder output as two halves of
+32 antennas. The router holds a credit per formatter queue entry (32
+RE entries for LLRs and symbols, 16 beat entries for precoded vectors), so
+the demapper (9 cycles) and the precoder output (4 cycles) do not stall. It
+starts an RE on one stream only when all released REs of the other stream
+have left the block, which keeps the global job order on the two streams. A
+stalled LLR stream therefore also holds a following downlink job.
+
+The formatter joins the demapper halves, packs the layers towards byte 0
+(two register stages), queues one entry per RE and sends it as one or two
+512-bit beats. Precoded halves are queued as one entry per 1,024-bit beat.
+Each RE starts a new beat, TLAST marks the last beat of the last RE of each
+OFDM symbol, and the first beat of a job carries ``sof``. After a job's last
+beat has been taken, the formatter offers ``done`` with the RE count. A job
+end enters an output buffer only while no other job end is pending, so the
+``done`` reports, and with them the records, come in job order.
+
+Flow control
+------------
+
+The lane loop never stalls. Everything else waits on a handshake or a
+credit, as listed below. Backpressure on an output stream travels back
+step by step: the formatter queue fills, the router stops, the reorder
+buffer stops releasing, credits stop returning, admission stops once 256
+REs are outstanding, and the ingress holds TREADY low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - point
+     - waits
+     - until
+   * - rx or symbol stream
+     - last beat of an RE
+     - the dispatcher accepts the RE
+   * - channel stream
+     - next column
+     - the channel buffer's column register is free
+   * - column write
+     - channel buffer writer
+     - the bundle is FREE (first column), the SRAM port is not taken by a
+       fill or a table write, and the written queue has room (last column)
+   * - written event
+     - channel buffer queue of 4
+     - the dispatcher has placed its previous bundle
+   * - fill request
+     - dispatcher fill queue of 4
+     - the buffer has a free request register
+   * - emit
+     - finished context (DONE)
+     - a result-FIFO credit
+   * - lane result
+     - result FIFO
+     - its reorder bank grants the lane
+   * - release
+     - reorder output buffer
+     - the output side takes it
+   * - output router
+     - released result
+     - formatter queue credits, and all released REs of the other stream
+       have left
+   * - output streams
+     - formatter output buffer
+     - TREADY
+   * - job done
+     - formatter
+     - the engine takes the previous ``done``
+   * - record
+     - job engine
+     - the completion ring has room
+
+The ports themselves are held not ready and not valid while the block is in
+reset and in the first cycle after the synchronized reset is released, as
+the interface specification (section Reset) requires.
+
+Budgets
+-------
+
+Throughput
+~~~~~~~~~~
+
+A lane issues one pass per cycle. An RE takes U K passes uplink and U K + 1
+downlink. At U = 8 and K = 3 an RE costs 24 passes, and eight lanes give
+at most 8 / 24 = 1/3 RE per cycle. The input side accepts up to one RE
+every two cycles and the LLR output one RE per cycle at 8 layers, and
+neither limits. The cost comes from three places: U preprocessing passes
+per bundle and job, phases left empty while an RE waits for its fill, and
+the channel buffer's one port, which moves one row per cycle for all lanes
+(U + 1 rows per fill). The requirement's 0.31 RE per cycle is measured at
+12-subcarrier bundles by ``make perf``, and the README gives the measured
+values against bundle size.
+
+Latency
+~~~~~~~
+
+The budget below is computed from the pipeline depths in the RTL for an
+uplink RE at U = 8 and K = 3 without backpressure. It counts from the
+cycle the RE's last beat is accepted to the cycle its LLR beat is valid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 14 26
+
+   * - step
+     - cycles
+     - set by
+   * - acceptance to first pass, phase wait and fill included
+     - at most 160
+     - ``admission_bound``, asserted
+   * - first pass to the result in the result FIFO (23 turns of 16, then
+       stages 0 to 12 of the last pass)
+     - 381
+     - loop length
+   * - reorder write, read and output buffer
+     - 3
+     - ``ldg_reorder``
+   * - router issue register
+     - 1
+     - ``ldg_out``
+   * - demapper
+     - 9
+     - ``ldg_demap``
+   * - pack, queue read-ahead and output buffer
+     - 6
+     - ``ldg_formatter``
+   * - total
+     - 560
+     - target 640
+
+The remaining 80 cycles cover waiting for earlier sequence numbers, bank
+conflicts at the reorder buffer's two write ports (eight lanes can finish
+in the same cycle and take four cycles to write) and a final pass that
+finds no credit. ``make perf`` measures the latency at this point.
+
+Storage
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 26 30
+
+   * - store
+     - size
+     - kind
+   * - column store, per lane
+     - 32 x 2,048 bits
+     - ``ldg_ram_1r1w``
+   * - column carried with the pass, per lane
+     - 11 x 2,048 bits
+     - registers
+   * - residuals in the loop, per lane
+     - 16 x 2,560 bits
+     - registers
+   * - rx queue, per lane
+     - 8 x 2,048 bits
+     - ``ldg_ram_1r1w``
+   * - z/v store and symbol store, per lane
+     - 2 x 16 x 512 bits
+     - ``ldg_ram_1r1w``
+   * - layer tables, per lane
+     - 32 x 128 bits
+     - registers
+   * - result FIFO and demapper FIFO, per lane
+     - 4 x 2,594 and 4 x 784 bits
+     - registers
+   * - reciprocal and inverse square root tables, per ``ldg_recip``
+     - 2 x 2,048 x 18 bits
+     - constant tables
+   * - channel buffer
+     - 288 x 17 x 2,048 bits (9.4 Mbit of columns and 0.6 Mbit of layer
+       tables)
+     - ``ldg_ram_1p``
+   * - reorder buffer
+     - 2 x 128 x 2,585 bits
+     - ``ldg_ram_1r1w``
+   * - formatter queues
+     - 32 LLR entries and 16 precoded entries
+     - ``ldg_ram_1r1w``
+
+Each lane has 512 real multipliers in its two vector units, plus a few in
+the coordinate update and the post-path.
+
+Not built yet
+-------------
+
+* CTRL.ABORT stops descriptor fetches but drains nothing, and ABORT_DONE is
+  raised once the jobs in flight have finished normally with status 0.
+* The ordering and ownership proofs at ``LDG_CFG_FORMAL`` (two lanes, four
+  contexts) are not written.

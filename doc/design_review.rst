@@ -1,0 +1,142 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, by reviewers who
+had only the requirements and the plan. They worked concrete cases through
+the plan and reported faults they could show. A second reading of the plan
+against the requirements added DR9 to DR12. Each row gives the failing case,
+its severity, the fix that was made and the test or run that covers it. The
+last column names only tests that exist in this repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR1
+     - A 12-RE visit at U = 8, K = 3 puts the bundle's fill and eight
+       preprocessing passes on the admission path. The rx queue fills, the
+       ninth RE blocks the in-order ingress and the other lanes starve, so
+       throughput falls to 0.23 to 0.28 RE per cycle against 0.31.
+     - high
+     - Preprocessing runs once per bundle and job in the background as soon
+       as the bundle is written, and its result is stored in the bundle's
+       layer-table row. Fills copy columns and table. Visits are opened
+       ahead of the stream, resident bundles are reused and a visit can be
+       split over a second lane.
+     - ``make perf`` (throughput at the target point), preprocessing pass
+       count per job in the top-level tests
+   * - DR2
+     - With saturated input, a visit's REs start and retire together, so an
+       RE queued behind a full lane waits a whole RE lifetime. The worst
+       case is about 775 cycles against 640, and no queue depth meets both
+       targets.
+     - high
+     - Admission control: an RE's last beat is accepted only when a reorder
+       credit is free and its lane will start it within 160 cycles. A result
+       FIFO per lane and two reorder write ports. Latency budget 590 cycles.
+     - ``make perf`` (latency), admission-bound assertion in the dispatcher
+   * - DR3
+     - With 1-subcarrier bundles every RE holds a quarter and needs its own
+       fill through the one-port buffer, so throughput is at most about 0.08
+       RE per cycle. The requirement gives 0.31 without a bundle size.
+     - high
+     - The target is measured at 12-subcarrier bundles. Throughput for
+       bundle sizes 1 to 12 is measured and published, and every size that
+       misses 0.31 is listed as a known issue.
+     - ``make perf`` bundle-size sweep
+   * - DR4
+     - MMSE at B = 64 with one layer 10 dB stronger and N0 = 0.25: p_u
+       rounds above 1, 1 - p_u is negative and every LLR of the layer has
+       the wrong sign. At N0 = 0.01 the regularizer is below half an LSB and
+       rho_u divides by zero.
+     - high
+     - rho_u = (norm >> b) / reg, which equals p_u / (1 - p_u) exactly. The
+       regularizer is added at the tree's full precision. rho_u is carried
+       as mantissa and exponent, p_u is clamped below 1 and N0 = 0 is a
+       malformed descriptor.
+     - top-level directed tests with one strong layer at N0 = 0.25 and
+       0.01, and the N0 = 0 descriptor test
+   * - DR5
+     - A rejected descriptor's beats are already queued at the sources, so
+       after a restart the next job takes them as its own. After an abort the
+       rest of the aborted job becomes the next job's input.
+     - high
+     - Job tag and start-of-job flag on every input stream, checked by the
+       ingress, which drops beats of cancelled jobs and resynchronizes on the
+       next start-of-job flag. Mismatches are flagged in the record.
+     - ingress unit tests (wrong tag, cancelled tag)
+   * - DR6
+     - A reset after the AW handshake and three of eight W beats leaves the
+       memory taking the next record's beats at the old address. Stale read
+       data and half-sent stream vectors are taken as new data.
+     - high
+     - The block's reset is also the reset of its AXI4 and AXI4-Stream
+       peers. Abort stops the block alone and completes open bursts. After
+       reset the ingress drops beats up to the next start-of-job flag, and
+       every port holds its ready and valid outputs low in reset and in the
+       first cycle after it.
+     - top-level reset test
+   * - DR7
+     - A Rayleigh bundle whose exponent puts the largest mantissa near full
+       scale saturates norm >> 6 and mis-scales d_u by about 3x, and a
+       full-scale line-of-sight column wraps the 36-bit tree.
+     - medium
+     - Channel mantissas are normalized per bundle by a power of two from
+       the bundle's largest magnitude, folded into the regularizer, the box
+       radius and the demapper weight. The arithmetic specification shows
+       the ranges.
+     - lane and top-level directed tests with full-scale, line-of-sight and
+       weak columns
+   * - DR8
+     - In box mode the sum, the clip and the delta chained in one stage take
+       about 3.3 ns. Reading the column twice per pass needs two reads per
+       cycle from one-read-one-write storage.
+     - low
+     - The clip and the delta are computed side by side and selected, in
+       their own stages. The column is carried down the pipeline with its
+       pass.
+     - lane synthesis and timing (``make synth-lane``), lane test with a
+       pass in every cycle
+   * - DR9
+     - Box mode, 64-QAM, B = 64: h_1 is 1 on 63 antennas and -1 on one,
+       h_2 is 3.1 on that antenna only, both layers send 7. The first step
+       should leave 21.4 on that antenna, but a Q4.11 residual saturates at
+       16, the lost part never returns and layer 2 is sliced as 5.
+     - high
+     - The residual and t are 20 bits (Q8.11). Because coordinate descent
+       never increases its objective, ``||r|| <= ||y|| < 181``, so no update
+       saturates in exact arithmetic.
+     - arithmetic specification, section Ranges; lane directed test
+   * - DR10
+     - Downlink, two orthogonal columns 30 dB apart: the weak layer's v'
+       needs about 181 against a Q4.11 range of 16, and with a wider v' the
+       sum t^H t wraps the 36-bit tree.
+     - high
+     - Each bundle's layer symbols are scaled by 2^-s_shift, derived from
+       the largest d_u of the bundle, and the output normalization removes
+       the scale.
+     - not built yet (downlink)
+   * - DR11
+     - The start-of-job flag of job 5 is lost. The ingress drops all of job
+       5, then drops job 6 because it is not the expected job, and every
+       later job. Job 5 never completes, so no record or interrupt shows the
+       error.
+     - high
+     - When the first beat of the next job arrives while the expected job's
+       first beat is missing, the ingress holds it, completes the expected
+       job with zero-filled REs and a flag, then takes the new job.
+     - ingress unit test (missing start-of-job flag)
+   * - DR12
+     - A per-tag drop state set by a malformed descriptor never ends, so a
+       later descriptor with the same tag, or a corrected retry, is
+       discarded and every job behind it waits.
+     - high
+     - A tag is cancelled when its descriptor is rejected or its job is
+       aborted, and the cancellation is cleared when a descriptor with that
+       tag is accepted. A retry must use a new descriptor index.
+     - ingress unit test (cancelled tag)
