@@ -37,6 +37,13 @@ module tb_ldg_lane;
   localparam int ChanRecipCorner = 1;
   localparam int ChanZero = 2;
   localparam int ChanFullScale = 3;
+  localparam int ChanHeadroom = 4;
+
+  // Residual headroom case, in 64-QAM levels: one Q4.11 unit of z is one level
+  localparam int HeadroomEh = -2;
+  localparam int HeadroomEref = -3;
+  localparam int HeadroomLevel = 7;
+  localparam real HeadroomTolerance = 0.05;
 
   typedef struct {
     mode_e mode;
@@ -299,6 +306,9 @@ module tb_ldg_lane;
       value.modulation[u] = 2'(rng.range(0, 3));
       value.llr_scale[u]  = 8'd32;
     end
+    if (spec.channel == ChanHeadroom) begin
+      for (int u = 0; u < MAX_LAYERS; u++) value.modulation[u] = 2'd2;
+    end
     value.amp_target = 16'h0400;
     return value;
   endfunction
@@ -398,6 +408,14 @@ module tb_ldg_lane;
           endcase
         end
       end
+      ChanHeadroom: begin
+        // Mantissas four times the normalized entries, so n = -2 and c = e_ref - e_h + n = -3
+        bundle_eh[b] = HeadroomEh;
+        for (int u = 0; u < MAX_LAYERS; u++) raw[u] = '0;
+        for (int a = 0; a < ant - 1; a++) raw[0][a] = make_cplx(8192, 0);
+        raw[0][ant-1] = make_cplx(-8192, 0);
+        raw[1][ant-1] = make_cplx(25396, 0);
+      end
       ChanFullScale: begin
         for (int a = 0; a < ant; a++) raw[0][a] = make_cplx(-32768, 32767);
         if (spec.layers > 1) for (int a = 0; a < ant; a++) raw[1][a] = make_cplx(32767, -32768);
@@ -427,6 +445,10 @@ module tb_ldg_lane;
     ant = int'(antennas_of(spec.antennas));
     re_bundle[index] = b;
     re_tx[index] = '0;
+    if (spec.channel == ChanHeadroom) begin
+      make_headroom_re(index, spec, job_value);
+      return;
+    end
     for (int u = 0; u < spec.layers; u++) begin
       re_tx[index][u] = make_cplx(qam_level(int'(job_value.modulation[u])),
                                   qam_level(int'(job_value.modulation[u])));
@@ -482,6 +504,25 @@ module tb_ldg_lane;
       for (int a = 0; a < ant; a += 3) raw[a] = make_cplx(32767, -32768);
     end
     align_rx(raw, e_y, job_value, re_data[index], saturations);
+  endfunction
+
+  // Both layers send level 7, so y is 7.0 on antennas 0..62 and 7 * (3.1 - 1) = 14.7 on antenna
+  // 63 (30106 after rounding). Odd REs arrive one exponent higher and are shifted back at ingress.
+  function automatic void make_headroom_re(int index, job_spec_t spec, job_t job_value);
+    column_t raw;
+    int e_y;
+    int ant;
+    int saturations;
+    ant = int'(antennas_of(spec.antennas));
+    for (int u = 0; u < spec.layers; u++) begin
+      re_tx[index][u] = make_cplx(longint'(HeadroomLevel) * 8388608 / longint'(KAPPA_Q12[2]), 0);
+    end
+    e_y = spec.e_ref + index % 2;
+    raw = '0;
+    for (int a = 0; a < ant - 1; a++) raw[a] = make_cplx(longint'(14336 >>> (index % 2)), 0);
+    raw[ant-1] = make_cplx((index % 2 == 0) ? 30106 : 15053, 0);
+    align_rx(raw, e_y, job_value, re_data[index], saturations);
+    if (saturations != 0) fail($sformatf("RE %0d: headroom case saturates at ingress", index));
   endfunction
 
   // Reciprocal inputs at an exact power of two and at the top table entry
@@ -714,6 +755,8 @@ module tb_ldg_lane;
           fail($sformatf("seq %0d RE %0d: reserved bits of the payload set", seq, index));
       end
 
+      if (specs[re_job[index]].channel == ChanHeadroom) check_headroom(index, up_seen.z);
+
       // Invariant through the lane's z, and the box radius
       error =
           residual_error(bundle_cols[b], exp_residual[seq], re_data[index], up_seen.z, job_value);
@@ -798,6 +841,71 @@ module tb_ldg_lane;
     bundle_has_table[b] = 1'b1;
     quarter_state[pre_quarter] = QuarterReady;
     pre_bundle = -1;
+  endfunction
+
+  // Checked in real arithmetic without the model. Level 7 sits at 7.0 in z units, so a symbol is
+  // z / kappa in unit power. No power-of-two c gives that scale with |y| < 16, and c = -3 puts the
+  // box radius (alpha 2^-c = 8.64 levels) outside the level-7 point.
+  function automatic void check_headroom(int index, layer_vec_t z);
+    int  b;
+    int  ant;
+    int  c;
+    real norm;
+    real inner;
+    real step;
+    real peak;
+    real kappa;
+    real target;
+    real symbol;
+    real radius;
+    real error;
+    b = re_bundle[index];
+    ant = job_antennas(jobs[re_job[index]]);
+    c = bundle_c(jobs[re_job[index]], bundle_eh[b], bundle_n[b]);
+    kappa = real'(KAPPA_Q12[2]) / 4096.0;
+    target = real'(HeadroomLevel) / $sqrt(42.0);
+    checks++;
+    if (c != -3 || bundle_n[b] != -2) begin
+      fail($sformatf(
+           "RE %0d: headroom case has c %0d and n %0d, expected -3 and -2", index, c, bundle_n[b]));
+    end
+
+    // The case must leave more than 16 on the last antenna after the first step
+    norm  = 0.0;
+    inner = 0.0;
+    for (int a = 0; a < ant; a++) begin
+      norm += real'(re_of(bundle_cols[b][0][a])) ** 2 / 4194304.0;
+      inner += real'(re_of(bundle_cols[b][0][a]) * re_of(re_data[index][a])) / 4194304.0;
+    end
+    radius = real'(ALPHA_Q14[2]) / 16384.0 * (2.0 ** (-c));
+    step   = inner / norm;
+    if (step > radius) step = radius;
+    peak = real'(re_of(re_data[index][ant-1])) / 2048.0 -
+        real'(re_of(bundle_cols[b][0][ant-1])) / 2048.0 * step;
+    if (peak <= 16.0) begin
+      fail($sformatf("RE %0d: first step leaves only %0.2f on antenna %0d", index, peak, ant - 1));
+    end
+
+    for (int u = 0; u < 2; u++) begin
+      symbol = real'(re_of(z[u])) / 2048.0 / kappa;
+      error  = symbol - target;
+      if (error > HeadroomTolerance || error < -HeadroomTolerance || im_of(z[u]) != 0) begin
+        fail($sformatf(
+             "RE %0d: layer %0d detected as %s, %0.4f in unit power, expected %0.4f",
+             index,
+             u,
+             cplx_text(
+                 z[u]
+             ),
+             symbol,
+             target
+             ));
+      end
+    end
+    if (index == 0) begin
+      $display("lane %s: first step leaves %0.2f on antenna %0d, z %s %s", test_name, peak,
+               ant - 1, cplx_text(z[0]), cplx_text(z[1]));
+    end
   endfunction
 
   function automatic string entry_text(layer_entry_t entry);
@@ -1366,6 +1474,18 @@ module tb_ldg_lane;
         specs[1] = random_spec(MODE_DOWNLINK);
         job_count = 2;
       end
+      "residual_headroom": begin
+        spec.mode = MODE_BOX;
+        spec.layers = 2;
+        spec.iterations = 8;
+        spec.antennas = ANT_64;
+        spec.bundles = 1;
+        spec.res_per_bundle = 6;
+        spec.e_ref = HeadroomEref;
+        spec.channel = ChanHeadroom;
+        spec.pre_fraction = 1.0;
+        specs[0] = spec;
+      end
       "mixed_modes": begin
         specs[0]  = random_spec(MODE_MMSE);
         specs[1]  = random_spec(MODE_DOWNLINK);
@@ -1654,7 +1774,8 @@ module tb_ldg_lane;
       "downlink",
       "mixed_modes",
       "refill_after_emit",
-      "idle_fields"
+      "idle_fields",
+      "residual_headroom"
   };
 
   initial begin

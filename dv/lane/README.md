@@ -45,5 +45,6 @@ simulation with `+test=all`. `+trace` prints every pass and fill row.
 | mixed_modes | MMSE, downlink and box jobs back to back |
 | refill_after_emit | a quarter refilled in the cycle after its last user's emit pass |
 | idle_fields | random field values on `PASS_NONE` commands |
+| residual_headroom | box mode, 64-QAM, two layers, eight iterations: h1 is 1 on antennas 0..62 and -1 on antenna 63, h2 is 3.1 on antenna 63 only, and both layers send level 7. The first step leaves 21.4 on antenna 63, beyond a Q4.11 residual. Besides the bit-exact check, both z must come out within 0.05 of 7/sqrt(42) in unit power, checked in real arithmetic. The case works in level units (z of 7.0 is level 7, c = -3), so the box radius of 8.64 levels leaves the solution inside the box. |
 
 Every other test refills a quarter no earlier than 16 cycles after its last user's emit pass.
