@@ -4,6 +4,7 @@ rtl/ldg_recip.sv
 rtl/ldg_ram_1r1w.sv
 rtl/ldg_lane_delay.sv
 rtl/ldg_lane_tags.sv
+rtl/ldg_lane_fifo_ptr.sv
 rtl/ldg_lane_fifo.sv
 rtl/ldg_lane_rx_queue.sv
 rtl/ldg_lane_dot.sv

@@ -20,6 +20,7 @@ rtl/ldg_dispatch_quarters.sv
 rtl/ldg_dispatch.sv
 rtl/ldg_lane_delay.sv
 rtl/ldg_lane_tags.sv
+rtl/ldg_lane_fifo_ptr.sv
 rtl/ldg_lane_fifo.sv
 rtl/ldg_lane_rx_queue.sv
 rtl/ldg_lane_dot.sv
@@ -33,6 +34,7 @@ rtl/ldg_formatter_skid.sv
 rtl/ldg_formatter_fifo.sv
 rtl/ldg_formatter_pack.sv
 rtl/ldg_formatter.sv
+rtl/ldg_slot_counter.sv
 rtl/ldg_demap_layer.sv
 rtl/ldg_demap.sv
 rtl/ldg_precode_out.sv

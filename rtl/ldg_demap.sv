@@ -140,10 +140,7 @@ module ldg_demap
   assign out_data_o = layer_bytes;
 
   // Output saturation count
-  logic [15:0] sat_count_q[NUM_SLOTS];
   logic [6:0] half_sat;
-  logic [16:0] sat_sum;
-  logic sat_clear;
 
   always_comb begin
     half_sat = '0;
@@ -152,24 +149,18 @@ module ldg_demap
     end
   end
 
-  assign sat_clear = meta_q[Latency].first && !meta_q[Latency].half;
-  assign sat_sum   = (sat_clear ? 17'd0 : 17'(sat_count_q[meta_q[Latency].slot])) + 17'(half_sat);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-        sat_count_q[s] <= '0;
-      end
-    end else if (valid_q[Latency]) begin
-      sat_count_q[meta_q[Latency].slot] <= sat_sum[16] ? 16'hFFFF : sat_sum[15:0];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      sat_count_o[s] = sat_count_q[s];
-    end
-  end
+  ldg_slot_counter #(
+      .COUNT_W    (16),
+      .INCREMENT_W(7)
+  ) u_sat_count (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (valid_q[Latency]),
+      .slot_i     (meta_q[Latency].slot),
+      .clear_i    (meta_q[Latency].first && !meta_q[Latency].half),
+      .increment_i(half_sat),
+      .count_o    (sat_count_o)
+  );
 
   // SINR terms: rho in UQ16.16 times the reciprocal RE count, split into 16-bit products
   logic [HalfLayers-1:0][31:0] rho_fix_q;

@@ -20,42 +20,30 @@ module ldg_lane_fifo #(
   end
 
   data_t [DEPTH-1:0] entry_q;
-  logic [PtrW-1:0] write_ptr_q;
-  logic [PtrW-1:0] read_ptr_q;
-  logic [CountW-1:0] count_q;
+  logic [PtrW-1:0] write_ptr;
+  logic [PtrW-1:0] read_ptr;
+  logic [CountW-1:0] count;
   logic pop;
 
-  function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] ptr);
-    return (32'(ptr) == DEPTH - 1) ? '0 : ptr + PtrW'(1);
-  endfunction
-
-  assign valid_o = count_q != '0;
+  assign valid_o = count != '0;
   assign pop     = valid_o && ready_i;
-  assign data_o  = entry_q[read_ptr_q];
+  assign data_o  = entry_q[read_ptr];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
-      count_q     <= '0;
-    end else begin
-      if (push_i) begin
-        write_ptr_q <= next_ptr(write_ptr_q);
-      end
-      if (pop) begin
-        read_ptr_q <= next_ptr(read_ptr_q);
-      end
-      if (push_i && !pop) begin
-        count_q <= count_q + CountW'(1);
-      end else if (pop && !push_i) begin
-        count_q <= count_q - CountW'(1);
-      end
-    end
-  end
+  ldg_lane_fifo_ptr #(
+      .DEPTH(DEPTH)
+  ) u_ptr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (push_i),
+      .pop_i      (pop),
+      .write_ptr_o(write_ptr),
+      .read_ptr_o (read_ptr),
+      .count_o    (count)
+  );
 
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      entry_q[write_ptr_q] <= push_data_i;
+      entry_q[write_ptr] <= push_data_i;
     end
   end
 
@@ -64,7 +52,7 @@ module ldg_lane_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({push_i, ready_i}))
   else $error("ldg_lane_fifo: push or ready unknown");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> 32'(count_q) < DEPTH)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> 32'(count) < DEPTH)
   else $error("ldg_lane_fifo: push into a full FIFO (overflow)");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -18,33 +18,21 @@ module ldg_lane_rx_queue
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned CountW = $clog2(Depth + 1);
 
-  logic [  PtrW-1:0] write_ptr_q;
-  logic [  PtrW-1:0] read_ptr_q;
-  logic [CountW-1:0] count_q;
+  logic [  PtrW-1:0] write_ptr;
+  logic [  PtrW-1:0] read_ptr;
+  logic [CountW-1:0] count;
 
-  function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] ptr);
-    return (32'(ptr) == Depth - 1) ? '0 : ptr + PtrW'(1);
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
-      count_q     <= '0;
-    end else begin
-      if (push_i) begin
-        write_ptr_q <= next_ptr(write_ptr_q);
-      end
-      if (pop_i) begin
-        read_ptr_q <= next_ptr(read_ptr_q);
-      end
-      if (push_i && !pop_i) begin
-        count_q <= count_q + CountW'(1);
-      end else if (pop_i && !push_i) begin
-        count_q <= count_q - CountW'(1);
-      end
-    end
-  end
+  ldg_lane_fifo_ptr #(
+      .DEPTH(Depth)
+  ) u_ptr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (push_i),
+      .pop_i      (pop_i),
+      .write_ptr_o(write_ptr),
+      .read_ptr_o (read_ptr),
+      .count_o    (count)
+  );
 
   ldg_ram_1r1w #(
       .WIDTH(COLUMN_W),
@@ -52,10 +40,10 @@ module ldg_lane_rx_queue
   ) u_ram (
       .clk_i    (clk_i),
       .rd_en_i  (pop_i),
-      .rd_addr_i(read_ptr_q),
+      .rd_addr_i(read_ptr),
       .rd_data_o(head_o),
       .wr_en_i  (push_i),
-      .wr_addr_i(write_ptr_q),
+      .wr_addr_i(write_ptr),
       .wr_data_i(push_data_i)
   );
 
@@ -64,10 +52,10 @@ module ldg_lane_rx_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({push_i, pop_i}))
   else $error("ldg_lane_rx_queue: push or pop unknown");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> count_q != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> count != '0)
   else $error("ldg_lane_rx_queue: first pass with an empty rx queue (underflow)");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i && !pop_i |-> 32'(count_q) < Depth)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i && !pop_i |-> 32'(count) < Depth)
   else $error("ldg_lane_rx_queue: push into a full rx queue (overflow)");
 `endif
 
