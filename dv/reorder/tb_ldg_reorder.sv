@@ -9,6 +9,21 @@ module tb_ldg_reorder;
 `ifdef TB_SMALL
   localparam ldg_cfg_t CFG = LDG_CFG_FORMAL;
   localparam string Name = "reorder-small";
+`elsif TB_ODD
+  // Three lanes, so the round-robin pointer has to wrap short of a power of two
+  localparam ldg_cfg_t CFG = '{
+      num_lanes: 3,
+      num_contexts: 4,
+      max_antennas: 64,
+      max_layers: 16,
+      num_bundles: 8,
+      bundle_rows: 17,
+      rx_queue_depth: 2,
+      reorder_depth: 16,
+      admission_bound: 160,
+      result_fifo_depth: 2
+  };
+  localparam string Name = "reorder-odd";
 `else
   localparam ldg_cfg_t CFG = LDG_CFG_DEFAULT;
   localparam string Name = "reorder";
