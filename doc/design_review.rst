@@ -28,8 +28,8 @@ last column names only tests that exist in this repository.
        layer-table row. Fills copy columns and table. Visits are opened
        ahead of the stream, resident bundles are reused and a visit can be
        split over a second lane.
-     - ``make perf`` (throughput at the target point), preprocessing pass
-       count per job in the top-level tests
+     - ``make perf`` (case ``perf_bundle_12``), and the dispatcher unit test,
+       which checks exactly U preprocessing passes per bundle and job
    * - DR2
      - With saturated input, a visit's REs start and retire together, so an
        RE queued behind a full lane waits a whole RE lifetime. The worst
@@ -39,7 +39,9 @@ last column names only tests that exist in this repository.
      - Admission control: an RE's last beat is accepted only when a reorder
        credit is free and its lane will start it within 160 cycles. A result
        FIFO per lane and two reorder write ports. Latency budget 590 cycles.
-     - ``make perf`` (latency), admission-bound assertion in the dispatcher
+     - ``make perf`` (worst latency), and the dispatcher's assertion that no
+       RE waits longer than the admission bound, active in every top-level
+       case
    * - DR3
      - With 1-subcarrier bundles every RE holds a quarter and needs its own
        fill through the one-port buffer, so throughput is at most about 0.08
@@ -48,7 +50,8 @@ last column names only tests that exist in this repository.
      - The target is measured at 12-subcarrier bundles. Throughput for
        bundle sizes 1 to 12 is measured and published, and every size that
        misses 0.31 is listed as a known issue.
-     - ``make perf`` bundle-size sweep
+     - ``make perf`` bundle-size sweep (cases ``perf_bundle_1`` to
+       ``perf_bundle_12``)
    * - DR4
      - MMSE at B = 64 with one layer 10 dB stronger and N0 = 0.25: p_u
        rounds above 1, 1 - p_u is negative and every LLR of the layer has
@@ -59,8 +62,8 @@ last column names only tests that exist in this repository.
        regularizer is added at the tree's full precision. rho_u is carried
        as mantissa and exponent, p_u is clamped below 1 and N0 = 0 is a
        malformed descriptor.
-     - top-level directed tests with one strong layer at N0 = 0.25 and
-       0.01, and the N0 = 0 descriptor test
+     - top-level cases ``up_strong_layer_n0_0p25``,
+       ``up_strong_layer_n0_0p01`` and ``desc_n0_zero``
    * - DR5
      - A rejected descriptor's beats are already queued at the sources, so
        after a restart the next job takes them as its own. After an abort the
@@ -69,7 +72,9 @@ last column names only tests that exist in this repository.
      - Job tag and start-of-job flag on every input stream, checked by the
        ingress, which drops beats of cancelled jobs and resynchronizes on the
        next start-of-job flag. Mismatches are flagged in the record.
-     - ingress unit tests (wrong tag, cancelled tag)
+     - ingress unit test (wrong and cancelled tags), top-level cases
+       ``tag_stray_beat`` and ``desc_malformed_each``. The abort case is not
+       built
    * - DR6
      - A reset after the AW handshake and three of eight W beats leaves the
        memory taking the next record's beats at the old address. Stale read
@@ -80,7 +85,9 @@ last column names only tests that exist in this repository.
        reset the ingress drops beats up to the next start-of-job flag, and
        every port holds its ready and valid outputs low in reset and in the
        first cycle after it.
-     - top-level reset test
+     - top-level cases ``reset_mid_traffic`` and
+       ``first_cycle_after_reset``, reset in mid-traffic in the ingress and
+       channel-buffer unit tests. Abort in mid-burst is not built
    * - DR7
      - A Rayleigh bundle whose exponent puts the largest mantissa near full
        scale saturates norm >> 6 and mis-scales d_u by about 3x, and a
@@ -90,8 +97,8 @@ last column names only tests that exist in this repository.
        the bundle's largest magnitude, folded into the regularizer, the box
        radius and the demapper weight. The arithmetic specification shows
        the ranges.
-     - lane and top-level directed tests with full-scale, line-of-sight and
-       weak columns
+     - lane test ``full_scale``, top-level cases ``up_full_scale``,
+       ``up_full_scale_los`` and ``up_weak_column``
    * - DR8
      - In box mode the sum, the clip and the delta chained in one stage take
        about 3.3 ns. Reading the column twice per pass needs two reads per
@@ -100,8 +107,8 @@ last column names only tests that exist in this repository.
      - The clip and the delta are computed side by side and selected, in
        their own stages. The column is carried down the pipeline with its
        pass.
-     - lane synthesis and timing (``make synth-lane``), lane test with a
-       pass in every cycle
+     - ``make synth-lane`` on ``ldg_lane_update`` (+862 ps at 3.0 ns), lane
+       test ``full_load``
    * - DR9
      - Box mode, 64-QAM, B = 64: h_1 is 1 on 63 antennas and -1 on one,
        h_2 is 3.1 on that antenna only, both layers send 7. The first step
@@ -111,7 +118,8 @@ last column names only tests that exist in this repository.
      - The residual and t are 20 bits (Q8.11). Because coordinate descent
        never increases its objective, ``||r|| <= ||y|| < 181``, so no update
        saturates in exact arithmetic.
-     - arithmetic specification, section Ranges; lane directed test
+     - arithmetic specification, section Ranges, and lane test
+       ``residual_headroom``
    * - DR10
      - Downlink, two orthogonal columns 30 dB apart: the weak layer's v'
        needs about 181 against a Q4.11 range of 16, and with a wider v' the
@@ -120,7 +128,8 @@ last column names only tests that exist in this repository.
      - Each bundle's layer symbols are scaled by 2^-s_shift, derived from
        the largest d_u of the bundle, and the output normalization removes
        the scale.
-     - not built yet (downlink)
+     - top-level case ``down_weak_layer`` (bit-exact against the model) and
+       the precoder accuracy run ``make accuracy-top``
    * - DR11
      - The start-of-job flag of job 5 is lost. The ingress drops all of job
        5, then drops job 6 because it is not the expected job, and every
@@ -130,7 +139,8 @@ last column names only tests that exist in this repository.
      - When the first beat of the next job arrives while the expected job's
        first beat is missing, the ingress holds it, completes the expected
        job with zero-filled REs and a flag, then takes the new job.
-     - ingress unit test (missing start-of-job flag)
+     - ingress unit test (missing start-of-job flag), top-level case
+       ``tag_wrong_zero_fill``
    * - DR12
      - A per-tag drop state set by a malformed descriptor never ends, so a
        later descriptor with the same tag, or a corrected retry, is
@@ -139,4 +149,5 @@ last column names only tests that exist in this repository.
      - A tag is cancelled when its descriptor is rejected or its job is
        aborted, and the cancellation is cleared when a descriptor with that
        tag is accepted. A retry must use a new descriptor index.
-     - ingress unit test (cancelled tag)
+     - ingress unit test (cancelled tags, and a stray first beat of a
+       finished job), top-level case ``desc_malformed_each``

@@ -65,11 +65,58 @@ net.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| throughput, U = 8, K = 3, B = 64, 12-subcarrier bundles | >= 0.31 RE/cycle | not yet measured | `make perf` |
-| latency, same point | <= 640 cycles | not yet measured | `make perf` |
+| throughput, U = 8, K = 3, B = 64, MMSE, 12-subcarrier bundles, 14 symbols of 96 bundles | >= 0.31 RE/cycle | 0.3265 RE/cycle | `make perf` |
+| worst latency, last input beat to last LLR beat, same point | <= 640 cycles | 538 cycles | `make perf` |
+| uncoded BER gap to float64 coordinate descent at 10^-2, 64 x 8 Rayleigh, 16- and 64-QAM, MMSE and box | <= 0.2 dB | 0.00 dB in all four cases | `make accuracy-top` |
+| precoded vectors against the float64 precoder, same iteration count | <= -40 dB | -63.0 dB mean, -57.7 dB worst vector | `make accuracy-top` |
+
+Throughput against bundle size at the same point (`make perf`):
+
+| bundle size | 1 | 2 | 4 | 6 | 8 | 12 |
+| --- | --- | --- | --- | --- | --- | --- |
+| RE/cycle | 0.0817 | 0.1610 | 0.3152 | 0.3275 | 0.3290 | 0.3265 |
+| worst latency (cycles) | 456 | 455 | 448 | 533 | 538 | 538 |
+
+The accuracy figures were computed with the bit-exact reference model
+(`dv/model/`), which the top-level tests compare bit for bit against the
+RTL. They were not produced by an RTL simulation of 10,000 REs per point.
+
+Lane timing before placement at the ASAP7 slow corner, 3.0 ns, data pins
+only (`make synth-lane`, with `SYNTH_TOP` and `LANE_ANTENNAS` as given):
+
+| part | worst slack |
+| --- | --- |
+| whole lane at 4 antennas (182,000 cells) | +837 ps |
+| inner product at 16 antennas | +1,068 ps |
+| residual update at 16 antennas | +789 ps |
+| coordinate update | +862 ps |
+| preprocessing post-path | +1,200 ps |
+
+The dispatcher (46,600 cells) synthesized alone has a worst path of
+1.28 ns.
 
 ## Known issues
 
-- Not built yet: box mode and downlink precoding in the lanes' tests at top
-  level, abort, statistics in the completion record beyond the RE count,
-  coverage, formal proofs, place and route.
+- Abort is not built beyond the job engine. CTRL.ABORT stops descriptor
+  fetches, but the jobs in flight run to completion with status 0 and no
+  packet is cut short. The top-level cases `abort_mid_job` and
+  `abort_open_packet` fail and are listed in `dv/top/known_failing.txt`.
+- Bundles of 1 and 2 subcarriers miss 0.31 RE/cycle (0.0817 and 0.1610),
+  because every visit needs its own fill through the channel buffer's one
+  port and a lane holds at most four bundles.
+- The lane has not been synthesized whole at 64 antennas: the stock flow's
+  synthesis of the 64-antenna residual unit did not finish in 45 minutes.
+  Its parts were timed at reduced antenna counts (table above), which keeps
+  every stage's logic depth except the last tree stage.
+- The full design is not yet synthesized and timed (`make synth`), and
+  there is no place and route (`make pnr`), coverage or formal target yet.
+  The RAM wrappers have simulation models only. A build with
+  `LDG_SYNTH_MACROS` stops with an error until macros are mapped.
+- The admission bound of 160 cycles holds for one result-FIFO retry per
+  context. Two retries in a row on one lane could exceed it. No run has
+  shown it.
+- The top-level testbench checks the record's `cycles` field within two
+  cycles, not exactly.
+- CI takes longer than the ten-minute aim, mostly for building the
+  top-level testbench and for the Yosys elaboration of the whole design
+  (about 7 minutes each).
