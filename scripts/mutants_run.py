@@ -13,7 +13,9 @@ import time
 from pathlib import Path
 
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
-RESULT_COLUMNS = ["id", "unit", "test", "class", "operator", "status", "seconds", "waiver"]
+RESULT_COLUMNS = ["id", "unit", "test", "class", "operator", "status", "seconds", "line",
+                  "reason"]
+ACCEPTED = ("killed", "waived", "equivalent")
 MAX_WAIVERS = 2
 SKIPPED_ENTRIES = {"build", ".git"}
 SIM_STARTED = re.compile(r"^(run \S+|FAIL)$", re.M)
@@ -64,6 +66,19 @@ def read_waivers(path, table_ids):
     return waivers
 
 
+def read_equivalents(path, table_ids):
+    if not Path(path).exists():
+        return {}
+    equivalents = {}
+    for mutant, method, command in read_tsv(path, 3, ["id", "method", "command"]):
+        if mutant not in table_ids:
+            raise RunError(f"{path}: proof for {mutant}, which is not in the table")
+        if not method.strip() or not command.strip():
+            raise RunError(f"{path}: proof for {mutant} gives no method or command")
+        equivalents[mutant] = f"{method.strip()}: {command.strip()}"
+    return equivalents
+
+
 def make_copy(root, target):
     if target.exists():
         shutil.rmtree(target)
@@ -77,20 +92,30 @@ def make_copy(root, target):
             shutil.copy2(entry, target / entry.name)
 
 
+def locate(lines, row):
+    """Line number of the old text: its own line, or else its one occurrence in the file."""
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def apply_mutant(copy, row):
+    """Write the new text over the old one: returns the line used, or None when it is gone."""
     path = copy / row["file"]
     if not path.exists():
-        return False
+        return None
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
-    line = lines[index]
+    number = locate(lines, row)
+    if number is None:
+        return None
+    line = lines[number - 1]
     indent = line[: len(line) - len(line.lstrip())]
     ending = line[len(line.rstrip("\r\n")):]
-    lines[index] = indent + row["new"] + ending
+    lines[number - 1] = indent + row["new"] + ending
     path.write_text("".join(lines))
-    return True
+    return number
 
 
 def run_test(copy, test, limit):
@@ -141,11 +166,12 @@ def run_baseline(root, out_dir, test, limit, keep):
 def run_mutant(root, out_dir, row, limit, keep):
     copy = out_dir / row["id"]
     make_copy(root, copy)
-    if not apply_mutant(copy, row):
-        return "line-gone", 0.0
+    number = apply_mutant(copy, row)
+    if number is None:
+        return "line-gone", 0.0, None
     status, seconds = run_test(copy, row["test"], limit)
     clean(copy, keep)
-    return status, seconds
+    return status, seconds, number
 
 
 def stop_running():
@@ -172,6 +198,7 @@ def parse_arguments():
     parser.add_argument("--table", default="dv/mutants/table.tsv")
     parser.add_argument("--config", default="dv/mutants/units.tsv")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--equivalent", default="dv/mutants/equivalent.tsv")
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--jobs", "-j", type=int, default=3)
     parser.add_argument("--timeout", type=float,
@@ -192,6 +219,10 @@ def run(args):
         by_id = {row["id"]: row for row in table}
         enabled = enabled_units(args.config)
         waivers = read_waivers(args.waivers, by_id)
+        equivalents = read_equivalents(args.equivalent, by_id)
+        both = sorted(set(waivers) & set(equivalents))
+        if both:
+            raise RunError(f"waived and proven equivalent at once: {' '.join(both)}")
         if args.ids:
             unknown = [mutant for mutant in args.ids if mutant not in by_id]
             if unknown:
@@ -225,35 +256,46 @@ def run(args):
     runnable = [row for row in rows if row["test"] not in broken]
     for row in rows:
         if row["test"] in broken:
-            results[row["id"]] = ("baseline-fail", 0.0)
+            results[row["id"]] = ("baseline-fail", 0.0, None)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_mutant, root, out_dir, row, limits[row["test"]], args.keep):
                    row for row in runnable}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            status, seconds = future.result()
+            status, seconds, number = future.result()
             if status == "survived" and row["id"] in waivers:
                 status = "waived"
-            results[row["id"]] = (status, seconds)
-            print(f"{row['id']}\t{status}\t{seconds:.0f} s\t{row['test']}\t{row['file']}:"
-                  f"{row['line']}\t{row['new']}", flush=True)
+            elif status == "survived" and row["id"] in equivalents:
+                status = "equivalent"
+            results[row["id"]] = (status, seconds, number)
+            where = f"{row['file']}:{row['line']}"
+            if number is not None and number != int(row["line"]):
+                where += f" moved to {number}"
+            print(f"{row['id']}\t{status}\t{seconds:.0f} s\t{row['test']}\t{where}\t"
+                  f"{row['new']}", flush=True)
 
     # Results table and summary
     counts = {}
+    moved = 0
     failing = []
     with open(out_dir / "results.tsv", "w") as out:
         out.write("\t".join(RESULT_COLUMNS) + "\n")
         for row in rows:
-            status, seconds = results[row["id"]]
+            status, seconds, number = results[row["id"]]
             counts[status] = counts.get(status, 0) + 1
-            waiver = waivers.get(row["id"], "") if status == "waived" else ""
+            if number is not None and number != int(row["line"]):
+                moved += 1
+            reason = {"waived": waivers, "equivalent": equivalents}.get(status, {})
             out.write("\t".join([row["id"], row["unit"], row["test"], row["class"],
-                                 row["operator"], status, f"{seconds:.0f}", waiver]) + "\n")
-            if row["unit"] in enabled and status not in ("killed", "waived"):
+                                 row["operator"], status, f"{seconds:.0f}",
+                                 "" if number is None else str(number),
+                                 reason.get(row["id"], "")]) + "\n")
+            if row["unit"] in enabled and status not in ACCEPTED:
                 failing.append(f"{row['id']} {status}")
     print(f"mutants: {counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived, "
-          f"{counts.get('waived', 0)} waived, {counts.get('no-build', 0)} no-build, "
-          f"{counts.get('timeout', 0)} timeout, {counts.get('line-gone', 0)} line gone, "
+          f"{counts.get('waived', 0)} waived, {counts.get('equivalent', 0)} equivalent, "
+          f"{counts.get('no-build', 0)} no-build, {counts.get('timeout', 0)} timeout, "
+          f"{counts.get('line-gone', 0)} line gone, {moved} moved, "
           f"{counts.get('baseline-fail', 0)} not run (test fails unmutated)")
     if failing:
         print(f"mutants: FAIL ({', '.join(failing)})")

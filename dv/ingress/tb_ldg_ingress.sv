@@ -832,6 +832,20 @@ module tb_ldg_ingress;
     stim.clean_channel(first, slot_a);
     finish(slot_a, saturations, 0, 0);
 
+    // First beat of a finished job after its slot is freed
+    // The freed slot still holds the old job's tag and mode, so the beat must be dropped as a
+    // tag error instead of completing the current job with zeros.
+    second = stimulus::make_job(42, MODE_MMSE, 2, ANT_64, 2, 1, 2, 130, 0);
+    load(second, slot_b);
+    check(
+        !job_slots[slot_a].valid && job_slots[slot_a].tag == 8'd41 &&
+          job_slots[slot_a].mode != MODE_DOWNLINK,
+        "freed slot does not hold the old uplink job");
+    stim.stray_rx(41, 3);
+    saturations = stim.clean_uplink(second, slot_b);
+    stim.clean_channel(second, slot_b);
+    finish(slot_b, saturations, 0, 1);
+
     wait_cycles(10);
     check(stim.expected_res.size() == 0 && stim.expected_cols.size() == 0, "items left over");
     check(stim.rx_beats.size() == 0 && stim.chan_beats.size() == 0 && stim.sym_beats.size() == 0,

@@ -46,7 +46,9 @@ scripts/mutants_draw.py --prune build/mutants/results.tsv
 
 ## Running
 
-`make mutants` runs every row of the units with `ci` set to `yes`. The script copies the repository (without `build/` and `.git`) to `build/mutants/<id>/`, checks that the old text is exactly on its line, writes the new text and runs `make BUILD_DIR=build <test>` in the copy. Three mutants run at a time. Before any mutant, each test target is run once on an unmodified copy, since a test that already fails would kill every mutant. That run also sets the wall-clock limit per mutant to three times its duration, at least 120 s.
+`make mutants` runs every row of the units with `ci` set to `yes`. The script copies the repository (without `build/` and `.git`) to `build/mutants/<id>/`, finds the old text, writes the new text and runs `make BUILD_DIR=build <test>` in the copy. Three mutants run at a time. Before any mutant, each test target is run once on an unmodified copy, since a test that already fails would kill every mutant. That run also sets the wall-clock limit per mutant to three times its duration, at least 120 s.
+
+The old text is normally found on its own line. When edits above it have moved it, the script looks for the whole line elsewhere in the file, and if it occurs there exactly once, that line is mutated and the run reports the mutant as moved. Only a line that is absent, or occurs more than once, ends as `line-gone`.
 
 ```
 make mutants                                    # CI units
@@ -59,21 +61,31 @@ make mutants MUTANTS_ARGS="m004 m017 --keep"    # chosen rows, keeping their bui
 | killed | The test failed, by its checks, an assertion or its cycle watchdog | yes |
 | survived | The test passed with the fault in place | no |
 | waived | Survived, and listed in `waivers.tsv` | no, accepted |
+| equivalent | Survived, and proven equivalent in `equivalent.tsv` | no, accepted |
 | no-build | The simulator build failed | no, the row is removed |
 | timeout | The wall-clock limit ran out | no |
-| line-gone | The old text is no longer on that line | no, the row is removed |
+| line-gone | The old text is absent from the file, or occurs more than once | no, the row is removed |
 
-A test is taken to have started its simulation when the build prints its `run <name>` line (see `run_tb` in the Makefile). A failure before that line is `no-build`. The results go to `build/mutants/results.tsv`, and the last lines read, for example:
+A test is taken to have started its simulation when the build prints its `run <name>` line (see `run_tb` in the Makefile). A failure before that line is `no-build`. The results go to `build/mutants/results.tsv`, with the line that was actually changed and the waiver or proof of each accepted survivor. The last lines read, for example:
 
 ```
-mutants: 28 killed, 0 survived, 2 waived, 0 no-build, 0 timeout, 0 line gone, 0 not run (test fails unmutated)
+mutants: 25 killed, 0 survived, 2 waived, 2 equivalent, 0 no-build, 0 timeout, 0 line gone, 1 moved, 0 not run (test fails unmutated)
 mutants: PASS
 ```
 
-The target fails when any row of a CI unit ends in anything other than killed or waived.
+The target fails when any row of a CI unit ends in anything other than killed, waived or equivalent.
 
 ## Survivors
 
 A survivor gets a new or stronger test, or a proof with eqy or mcy that the faulty line is equivalent to the original. At most two survivors may be waived, each in `waivers.tsv` with a written reason.
+
+`scripts/mutants_equiv.py` proves one mutant with eqy. The gold design is the mutant's module (the file's stem) elaborated by `read_slang` from the design file list `rtl/ldg.f` at its default configuration, with assertions left out (`SYNTHESIS` defined). The gate design is the same with the one line changed. The RAM wrappers are kept as black boxes, so their port signals are compared instead of the arrays behind them. The script passes only when eqy reports PASS, and it stops eqy after ten minutes.
+
+```
+scripts/mutants_equiv.py m024                          # work folder build/mutants-equiv/m024
+scripts/mutants_equiv.py m006 --out build/equiv --timeout 900
+```
+
+A proven mutant gets a row in `equivalent.tsv` with its id, the method and the command that proved it. The run script then reports that mutant as `equivalent` when it survives. A proof holds for the RTL it was run on, so it is run again whenever the module or anything it instantiates changes, and the row is dropped if it no longer passes.
 
 A unit's share of the table joins CI (its `ci` column becomes `yes`) in the same change in which its own tests first pass.
