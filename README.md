@@ -50,7 +50,7 @@ of the plan in `doc/design_review.rst`. The C register header is
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 It needs Verilator 5.052, slang 11, Yosys with `read_slang` and Python 3
@@ -59,7 +59,9 @@ shipped build and checks the generated tables against their generator.
 `make test` runs every unit and top-level testbench from random initial
 state with assertions on. `make elab` reads the whole design with Yosys and
 fails on a latch, a combinational loop or an undriven or multiply driven
-net.
+net. `make mutants` applies each planted fault of `dv/mutants/table.tsv`
+(deliberate test bugs, never part of the design) to a copy of the design and
+runs the unit test that must catch it.
 
 ## Measured results
 
@@ -117,6 +119,10 @@ The dispatcher (46,600 cells) synthesized alone has a worst path of
   shown it.
 - The top-level testbench checks the record's `cycles` field within two
   cycles, not exactly.
+- The planted faults of the ingress and of the job engine do not run in CI
+  yet. Each unit has one surviving fault (m018, m012) that is believed
+  equivalent, but its eqy proof did not finish in 600 s and both waivers are
+  used (`dv/mutants/README.md`).
 - CI takes longer than the ten-minute aim, mostly for building the
   top-level testbench and for the Yosys elaboration of the whole design
   (about 7 minutes each).

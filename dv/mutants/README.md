@@ -89,3 +89,12 @@ scripts/mutants_equiv.py m006 --out build/equiv --timeout 900
 A proven mutant gets a row in `equivalent.tsv` with its id, the method and the command that proved it. The run script then reports that mutant as `equivalent` when it survives. A proof holds for the RTL it was run on, so it is run again whenever the module or anything it instantiates changes, and the row is dropped if it no longer passes.
 
 A unit's share of the table joins CI (its `ci` column becomes `yes`) in the same change in which its own tests first pass.
+
+## Units not in CI
+
+The ingress (m016 to m021) and the job engine (m012 to m015) pass their own tests, but their rows do
+not run in CI yet. Each has one survivor, m018 and m012, in which a `for` loop over a fixed-size vector
+runs one step past its end. Both are believed equivalent because the extra step reads and writes past
+the vector and changes nothing, but `scripts/mutants_equiv.py` stopped after 600 s on both modules
+without a result, and the two waivers are taken by m006 and m025. Their other rows were killed in the
+last full run.
