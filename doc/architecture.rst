@@ -76,8 +76,8 @@ Units
    * - lane (x8)
      - ``ldg_lane``, ``ldg_lane_tags``, ``ldg_lane_dot``,
        ``ldg_lane_update``, ``ldg_lane_resid``, ``ldg_lane_post``,
-       ``ldg_recip`` (two), ``ldg_lane_rx_queue``, ``ldg_lane_fifo``,
-       ``ldg_lane_delay``
+       ``ldg_lane_result``, ``ldg_recip`` (two), ``ldg_lane_rx_queue``,
+       ``ldg_lane_fifo``, ``ldg_lane_fifo_ptr``, ``ldg_lane_delay``
      - rx queue, column store and layer tables, inner product, coordinate
        update and projection, residual update, preprocessing post-path,
        z/v/s store, result FIFO
@@ -86,8 +86,8 @@ Units
      - results by sequence number, two write ports, release in order
    * - output side
      - ``ldg_out``, ``ldg_demap``, ``ldg_demap_layer``,
-       ``ldg_precode_out``, ``ldg_formatter``, ``ldg_formatter_pack``,
-       ``ldg_formatter_fifo``, ``ldg_formatter_skid``
+       ``ldg_precode_out``, ``ldg_slot_counter``, ``ldg_formatter``,
+       ``ldg_formatter_pack``, ``ldg_formatter_fifo``, ``ldg_formatter_skid``
      - soft demapper or symbol output, precoder output, packing into beats,
        job done, output statistics
    * - shared
