@@ -27,6 +27,7 @@ SLANG_FLAGS := --color-diagnostics=false -Wextra -Wunassigned-variable -Werror
 TESTS :=
 LINT_BUILDS :=
 -include $(wildcard dv/*/tb.mk)
+-include $(wildcard syn/*.mk)
 
 # Build a testbench from a file list and run it: $(call run_tb,NAME,FILE_LIST)
 define run_tb

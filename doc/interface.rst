@@ -466,16 +466,97 @@ Errors
        same input stream and its descriptor to be accepted before its first
        beat arrives. Otherwise that beat is dropped as a wrong tag
    * - abort (CTRL.ABORT)
-     - fetching stops, open AXI4 bursts complete, the dispatcher stops
-       admitting and flushes its queues, every context retires without a
-       result, the reorder buffer drops its entries, an open output packet
-       is closed by a beat with TLAST and TUSER.abort set, every job in
-       flight gets a record with status 3, their buffer bundles are freed,
-       their tags are cancelled and IRQ_STATUS.ABORT_DONE is raised
+     - every job in flight is stopped, closed with a record of status 3
+       and removed from the block, as the Abort section describes, and
+       IRQ_STATUS.ABORT_DONE is raised
 
 A tag stays cancelled until a descriptor with the same tag is accepted.
 Software must not reuse a descriptor index for a retry while the old job's
 input may still be sent, and a corrected descriptor must use a new index.
+
+Abort
+-----
+
+Writing CTRL with bit 1 (ABORT) set stops every job in flight. A job is in
+flight from the acceptance of its descriptor until its last output beat
+has left. A job whose last output beat left before the write is complete
+and gets its normal record with status 0, even if that record has not been
+written yet. ENABLE is written by the same access as usual, so software
+that wants the ring to stay stopped writes ABORT with ENABLE clear.
+
+The abort runs in this order:
+
+1. STATUS.ABORTING is set in the cycle after the write. Descriptor
+   fetching stops. A descriptor read that is in progress completes with
+   all its beats and is then discarded unchecked, and DESC_CONS does not
+   advance, so the same descriptor is fetched again after the abort if
+   ENABLE is set. A record write in progress completes and is counted.
+2. The ingress stops taking input for the aborted jobs. Their tags are
+   cancelled, a half-assembled vector, symbol beat or column of theirs is
+   discarded, and every later beat with an aborted job's tag is accepted
+   and dropped without being counted in any statistic. Beats of jobs that
+   are not yet accepted are handled as before.
+3. Every unit drops the aborted jobs' state: queued and in-flight REs,
+   contexts, preprocessing passes, table write-backs, fills and reorder
+   entries. No result of an aborted job reaches the output streams after
+   the abort has been written, except a beat that was already offered.
+   Every buffer bundle that an aborted job had taken (FILLING, WRITTEN or
+   READY) returns to FREE once no fill or table write-back of it is in
+   flight, so the next slot's channel can fill it. The units inside the
+   block finish this within ``ABORT_DRAIN_CYCLES`` (``ldg_pkg``, 256)
+   cycles of the write. Only the output streams' backpressure and the AXI4
+   memory can make the whole abort take longer.
+4. On each output stream, a beat already offered (TVALID high) when the
+   abort is written stays offered unchanged until it is accepted, as
+   AXI4-Stream requires, and it counts as having left. If a packet of an
+   aborted job is then still open (a beat without TLAST has left and the
+   packet's TLAST has not), it is closed by one beat with TLAST set,
+   TUSER.aborted set, TUSER.tag of the job, TUSER.sof clear, TUSER.symbols
+   as for the job, TDATA zero and TKEEP zero. A stream with no open packet
+   gets no extra beat. No other beat of an aborted job follows.
+5. Each aborted job then gets its record, in descriptor order, with status
+   3. Its re_count counts the REs all of whose beats left, so an RE cut
+   short by the closing beat is not counted. Its statistics and flags are
+   those counted up to the abort. The input statistics cover the beats
+   taken before the abort. output_saturations and sinr_mean (the sum of
+   rho_u scaled by inv_re_count, as for a complete job) cover every RE
+   counted in re_count and may also cover up to ``ABORT_OUTPUT_SLACK``
+   (``ldg_pkg``) further REs that were inside the output side when the
+   abort was written. Its cycles field is zero. CPL_PROD, JOBS_DONE
+   and IRQ_STATUS.JOB_DONE advance for each record as usual.
+6. When every aborted job has its record, any pending record of a
+   rejected descriptor has been written, no AXI4 burst is open and every
+   unit reports that it holds no state of an aborted job,
+   IRQ_STATUS.ABORT_DONE is set and STATUS.ABORTING clears in the same
+   cycle. The block is then empty, and from the next cycle on APB
+   accesses, descriptors and stream beats are handled as after a reset,
+   except that registers keep their values and cancelled tags stay
+   cancelled. Fetching resumes if ENABLE is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - abort with no job in flight
+     - STATUS.ABORTING is set for at least one cycle and ABORT_DONE is
+       raised within ``ABORT_DRAIN_CYCLES`` cycles. No record is written
+   * - ABORT written while STATUS.ABORTING is set
+     - ignored. The running abort completes and raises ABORT_DONE once
+   * - abort while a rejected descriptor's record is pending, or with the
+       ring halted by an AXI4 error
+     - the error record (status 1 or 2) is written in its place in the
+       record order. HALTED stays set and ABORT does not clear it
+   * - AXI4 error response on a burst that completes during the abort
+     - handled as without the abort (error interrupt, ERROR_INFO, halt);
+       a descriptor read during the abort is discarded in any case
+   * - a job whose descriptor was accepted but none of whose input has
+       arrived
+     - aborted like any other job in flight: record with status 3 and
+       re_count 0
+   * - reset during an abort
+     - the reset wins. Everything restarts from its reset value and no
+       record is written for the jobs that were being aborted
 
 Reset
 -----
@@ -508,8 +589,12 @@ Concurrent requests
      - the fetch completes. The new producer index is used for the next
        fetch decision. No descriptor is fetched twice or skipped
    * - abort during a descriptor fetch, a record write or a burst
-     - the burst completes with all its beats. A record being written is
-       completed and counted. Jobs not yet recorded get status 3
+     - the burst completes with all its beats. A fetched descriptor is
+       discarded. A record being written is completed and counted. A job
+       whose last output beat had left keeps status 0, every other job in
+       flight gets status 3
+   * - abort in the cycle a job's last output beat is accepted
+     - the job is complete and gets status 0
    * - W1C clear of an IRQ_STATUS bit in the cycle a new event sets it
      - the bit stays set
    * - BIT_ORDER written while jobs run

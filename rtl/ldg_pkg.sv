@@ -448,6 +448,19 @@ package ldg_pkg;
     logic [RE_COUNT_W-1:0] re_count;
   } job_done_t;
 
+  // Abort broadcast from the job engine. A slot's bit is set in the cycle after CTRL.ABORT for
+  // every slot whose job is in flight and stays set until ABORT_DONE.
+  typedef struct packed {
+    logic active;  // STATUS.ABORTING
+    logic [NUM_SLOTS-1:0] slots;  // job slots being aborted
+  } abort_t;
+
+  // Cycles from the abort to every unit but the output side and the AXI4 port being idle
+  localparam int unsigned ABORT_DRAIN_CYCLES = 256;
+
+  // REs of an aborted job that the output side may count in its statistics beyond re_count
+  localparam int unsigned ABORT_OUTPUT_SLACK = 8;
+
   // Channel-buffer bundle events and release
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
