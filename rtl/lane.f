@@ -13,3 +13,5 @@ rtl/ldg_lane_resid.sv
 rtl/ldg_lane_post.sv
 rtl/ldg_lane_result.sv
 rtl/ldg_lane.sv
+-f rtl/macros.f
+rtl/ldg_cmul.sv

@@ -40,3 +40,5 @@ rtl/ldg_demap.sv
 rtl/ldg_precode_out.sv
 rtl/ldg_out.sv
 rtl/ldg_top.sv
+-f rtl/macros.f
+rtl/ldg_cmul.sv

@@ -28,8 +28,6 @@ module ldg_lane_dot
     $error("ldg_lane_dot: max_antennas out of range");
   end
 
-  typedef logic signed [ProdW-1:0] prod_t;
-  typedef logic signed [ProdW:0] pair_t;
   typedef logic signed [TermW-1:0] term_t;
 
   // Operand select
@@ -62,30 +60,27 @@ module ldg_lane_dot
     op_x_q <= op_x;
   end
 
-  // Real products
-  prod_t [MAX_ANT-1:0] prod_ii_q;
-  prod_t [MAX_ANT-1:0] prod_qq_q;
-  prod_t [MAX_ANT-1:0] prod_iq_q;
-  prod_t [MAX_ANT-1:0] prod_qi_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned a = 0; a < MAX_ANT; a++) begin
-      prod_ii_q[a] <= prod_t'(op_h_q[a].i) * prod_t'(op_x_q[a].i);
-      prod_qq_q[a] <= prod_t'(op_h_q[a].q) * prod_t'(op_x_q[a].q);
-      prod_iq_q[a] <= prod_t'(op_h_q[a].i) * prod_t'(op_x_q[a].q);
-      prod_qi_q[a] <= prod_t'(op_h_q[a].q) * prod_t'(op_x_q[a].i);
-    end
-  end
-
-  // Complex combine and product drop
+  // Complex products, conj(h) x with PROD_DROP bits dropped
   term_t [MAX_ANT-1:0] term_i_q;
   term_t [MAX_ANT-1:0] term_q_q;
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned a = 0; a < MAX_ANT; a++) begin
-      term_i_q[a] <= term_t'((pair_t'(prod_ii_q[a]) + pair_t'(prod_qq_q[a])) >>> PROD_DROP);
-      term_q_q[a] <= term_t'((pair_t'(prod_iq_q[a]) - pair_t'(prod_qi_q[a])) >>> PROD_DROP);
-    end
+  for (genvar a = 0; a < MAX_ANT; a++) begin : gen_antenna
+    ldg_cmul #(
+        .A_W  (SAMPLE_W),
+        .B_W  (RES_W),
+        .CONJ (1'b1),
+        .DROP (PROD_DROP),
+        .ROUND(1'b0),
+        .OUT_W(TermW)
+    ) u_cmul (
+        .clk_i  (clk_i),
+        .a_i_i  (op_h_q[a].i),
+        .a_q_i  (op_h_q[a].q),
+        .b_i_i  (op_x_q[a].i),
+        .b_q_i  (op_x_q[a].q),
+        .out_i_o(term_i_q[a]),
+        .out_q_o(term_q_q[a])
+    );
   end
 
   // Tree levels 1 and 2

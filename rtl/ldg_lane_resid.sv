@@ -20,16 +20,12 @@ module ldg_lane_resid
 
   localparam int unsigned NumAnt = CFG.max_antennas;
   localparam int unsigned DeltaW = SAMPLE_W + 1;
-  localparam int unsigned ProdW = SAMPLE_W + DeltaW;
-  localparam int unsigned PairW = ProdW + 1;
-  localparam int unsigned UpdateW = PairW - FRAC_W;
+  localparam int unsigned UpdateW = SAMPLE_W + DeltaW + 1 - FRAC_W;
   localparam int unsigned SumW = UpdateW + 1;
 
   localparam int ResMax = 2 ** (RES_W - 1) - 1;
   localparam int ResMin = -(2 ** (RES_W - 1));
 
-  typedef logic signed [ProdW-1:0] prod_t;
-  typedef logic signed [PairW-1:0] pair_t;
   typedef logic signed [UpdateW-1:0] update_t;
   typedef logic signed [SumW-1:0] sum_t;
 
@@ -56,43 +52,39 @@ module ldg_lane_resid
     end
   end
 
-  // Stage 12: products h_a dz
-  prod_t [MAX_ANT-1:0] prod_ii_q;
-  prod_t [MAX_ANT-1:0] prod_qq_q;
-  prod_t [MAX_ANT-1:0] prod_iq_q;
-  prod_t [MAX_ANT-1:0] prod_qi_q;
-  res_vec_t vector_product_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned a = 0; a < MAX_ANT; a++) begin
-      if (a < NumAnt) begin
-        prod_ii_q[a] <= prod_t'(column_i[a].i) * prod_t'(delta_i_i);
-        prod_qq_q[a] <= prod_t'(column_i[a].q) * prod_t'(delta_q_i);
-        prod_iq_q[a] <= prod_t'(column_i[a].i) * prod_t'(delta_q_i);
-        prod_qi_q[a] <= prod_t'(column_i[a].q) * prod_t'(delta_i_i);
-      end else begin
-        prod_ii_q[a] <= '0;
-        prod_qq_q[a] <= '0;
-        prod_iq_q[a] <= '0;
-        prod_qi_q[a] <= '0;
-      end
-    end
-    vector_product_q <= vector_i;
-  end
-
-  // Stage 13: complex combine and round_shift(Q, 11)
+  // Stages 12 and 13: products h_a dz, complex combine and round_shift(Q, 11)
   update_t [MAX_ANT-1:0] update_i_q;
   update_t [MAX_ANT-1:0] update_q_q;
+  res_vec_t vector_product_q;
   res_vec_t vector_update_q;
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned a = 0; a < MAX_ANT; a++) begin
-      update_i_q[a] <= update_t'(((pair_t'(prod_ii_q[a]) - pair_t'(prod_qq_q[a])) >>> (FRAC_W - 1))
-                                 + pair_t'(1)) >>> 1;
-      update_q_q[a] <= update_t'(((pair_t'(prod_iq_q[a]) + pair_t'(prod_qi_q[a])) >>> (FRAC_W - 1))
-                                 + pair_t'(1)) >>> 1;
+  for (genvar a = 0; a < MAX_ANT; a++) begin : gen_antenna
+    if (a < NumAnt) begin : gen_used
+      ldg_cmul #(
+          .A_W  (SAMPLE_W),
+          .B_W  (DeltaW),
+          .CONJ (1'b0),
+          .DROP (FRAC_W),
+          .ROUND(1'b1),
+          .OUT_W(UpdateW)
+      ) u_cmul (
+          .clk_i  (clk_i),
+          .a_i_i  (column_i[a].i),
+          .a_q_i  (column_i[a].q),
+          .b_i_i  (delta_i_i),
+          .b_q_i  (delta_q_i),
+          .out_i_o(update_i_q[a]),
+          .out_q_o(update_q_q[a])
+      );
+    end else begin : gen_unused
+      assign update_i_q[a] = '0;
+      assign update_q_q[a] = '0;
     end
-    vector_update_q <= vector_product_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    vector_product_q <= vector_i;
+    vector_update_q  <= vector_product_q;
   end
 
   // Stage 14: subtract or add, saturate

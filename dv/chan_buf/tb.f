@@ -5,3 +5,4 @@ rtl/ldg_chan_buf.sv
 dv/chan_buf/tb_ldg_chan_buf.sv
 --top tb_ldg_chan_buf
 --timescale 1ns/1ps
+-f rtl/macros.f

@@ -12,3 +12,4 @@ rtl/ldg_out.sv
 dv/demap/tb_ldg_out.sv
 --top tb_ldg_out
 --timescale 1ns/1ps
+-f rtl/macros.f

@@ -9,3 +9,5 @@ rtl/ldg_reorder.sv
 dv/dispatch/tb_ldg_dispatch.sv
 --top tb_ldg_dispatch
 --timescale 1ns/1ps
+-f rtl/macros.f
+dv/cover/ldg_cover_reorder.sv

@@ -10,3 +10,5 @@ dv/dispatch/tb_ldg_dispatch.sv
 +define+TB_SMALL
 --top tb_ldg_dispatch
 --timescale 1ns/1ps
+-f rtl/macros.f
+dv/cover/ldg_cover_reorder.sv

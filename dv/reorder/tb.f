@@ -4,3 +4,5 @@ rtl/ldg_reorder.sv
 dv/reorder/tb_ldg_reorder.sv
 --top tb_ldg_reorder
 --timescale 1ns/1ps
+-f rtl/macros.f
+dv/cover/ldg_cover_reorder.sv

@@ -5,3 +5,5 @@ dv/reorder/tb_ldg_reorder.sv
 +define+TB_SMALL
 --top tb_ldg_reorder
 --timescale 1ns/1ps
+-f rtl/macros.f
+dv/cover/ldg_cover_reorder.sv

@@ -1,4 +1,4 @@
-# Lane clock and port timing at 333 MHz
+# One clock at 333 MHz, ports at a fifth of the period
 set clk_period 3000
 set io_max [expr {$clk_period * 0.2}]
 

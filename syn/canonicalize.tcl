@@ -1,0 +1,21 @@
+# Arrays of at most four words are pipeline registers (the reorder buffer's two output words
+# are 5,178 bits), so we map them to flip-flops before the flow's memory size check.
+yosys proc
+yosys memory_collect
+yosys memory_map {t:$mem_v2} {r:SIZE<=4} %i
+
+# Every other array over 4,096 bits must be a macro by now. The flow's own check runs later and
+# also counts the ROMs that synthesis makes of the reciprocal tables, so config.mk raises it.
+foreach path [split [string trim [tee -q -s result.string select -list {t:$mem_v2}]] "\n"] {
+  if {$path eq ""} {
+    continue
+  }
+  set index [string first "/" $path]
+  set module [string range $path 0 [expr {$index - 1}]]
+  set instance [string range $path [expr {$index + 1}] end]
+  set bits [expr {[rtlil::get_param -uint $module $instance WIDTH] *
+    [rtlil::get_param -uint $module $instance SIZE]}]
+  if {$bits > 4096} {
+    error "array $path of $bits bits is not mapped to macros"
+  }
+}
