@@ -2,7 +2,9 @@
 // layers sends each RE as two halves on consecutive cycles. Every half leaves exactly nine
 // cycles after it enters, as eight 8-byte layer blocks in fixed positions (the formatter
 // packs them). We also keep the output saturation count and the SINR accumulators of each
-// job slot, both cleared by the first half of the job's first RE.
+// job slot, both cleared by the first half of the job's first RE. Neither counts a half of
+// an aborted slot, so an aborted job's figures stop at the abort, and a job none of whose REs
+// was counted reads zero.
 module ldg_demap
   import ldg_pkg::*;
 #(
@@ -12,6 +14,7 @@ module ldg_demap
     input  logic                                                clk_i,
     input  logic                                                rst_ni,
     input  job_slots_t                                          job_i,
+    input  logic         [ NUM_SLOTS-1:0]                       abort_slots_i,
     input  logic                                                in_valid_i,
     input  logic         [    SLOT_W-1:0]                       in_slot_i,
     input  logic                                                in_half_i,
@@ -141,6 +144,10 @@ module ldg_demap
 
   // Output saturation count
   logic [6:0] half_sat;
+  logic sat_valid;
+  logic sat_first_valid_q;
+  logic [NUM_SLOTS-1:0][15:0] sat_count;
+  logic [NUM_SLOTS-1:0] sat_started_q;
 
   always_comb begin
     half_sat = '0;
@@ -155,12 +162,40 @@ module ldg_demap
   ) u_sat_count (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .valid_i    (valid_q[Latency]),
+      .valid_i    (sat_valid),
       .slot_i     (meta_q[Latency].slot),
       .clear_i    (meta_q[Latency].first && !meta_q[Latency].half),
       .increment_i(half_sat),
-      .count_o    (sat_count_o)
+      .count_o    (sat_count)
   );
+
+  // An RE is counted whole or not at all, so its second half follows the first half's choice
+  assign sat_valid = valid_q[Latency] && (meta_q[Latency].half ? sat_first_valid_q :
+      !abort_slots_i[meta_q[Latency].slot]);
+
+  // A count is shown once the job's first RE has restarted it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_first_valid_q <= 1'b0;
+      sat_started_q <= '0;
+    end else begin
+      sat_first_valid_q <= sat_valid;
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        if (!job_i[s].valid) begin
+          sat_started_q[s] <= 1'b0;
+        end else if (sat_valid && meta_q[Latency].slot == SLOT_W'(s) && meta_q[Latency].first &&
+                     !meta_q[Latency].half) begin
+          sat_started_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      sat_count_o[s] = sat_started_q[s] ? sat_count[s] : '0;
+    end
+  end
 
   // SINR terms: rho in UQ16.16 times the reciprocal RE count, split into 16-bit products
   logic [HalfLayers-1:0][31:0] rho_fix_q;
@@ -188,8 +223,29 @@ module ldg_demap
   // SINR accumulators, biased by 2^15 so that the mean is a plain bit select
   logic [AccW-1:0] acc_q[NUM_SLOTS][MAX_LAYERS];
   logic acc_clear;
+  logic acc_valid;
+  logic acc_first_valid_q;
+  logic [NUM_SLOTS-1:0] acc_started_q;
 
   assign acc_clear = meta_q[3].first && !meta_q[3].half;
+  assign acc_valid = valid_q[3] && (meta_q[3].half ? acc_first_valid_q :
+      !abort_slots_i[meta_q[3].slot]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_first_valid_q <= 1'b0;
+      acc_started_q <= '0;
+    end else begin
+      acc_first_valid_q <= acc_valid;
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        if (!job_i[s].valid) begin
+          acc_started_q[s] <= 1'b0;
+        end else if (acc_valid && acc_clear && meta_q[3].slot == SLOT_W'(s)) begin
+          acc_started_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,7 +254,7 @@ module ldg_demap
           acc_q[s][u] <= AccBias;
         end
       end
-    end else if (valid_q[3]) begin
+    end else if (acc_valid) begin
       for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
         if (u / HalfLayers == 32'(meta_q[3].half)) begin
           acc_q[meta_q[3].slot][u] <= (acc_clear ? AccBias : acc_q[meta_q[3].slot][u]) +
@@ -213,7 +269,13 @@ module ldg_demap
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
       for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
-        sinr_mean_o[s][u] = (acc_q[s][u][AccW-1:48] != '0) ? '1 : acc_q[s][u][47:16];
+        if (!acc_started_q[s]) begin
+          sinr_mean_o[s][u] = '0;
+        end else if (acc_q[s][u][AccW-1:48] != '0) begin
+          sinr_mean_o[s][u] = '1;
+        end else begin
+          sinr_mean_o[s][u] = acc_q[s][u][47:16];
+        end
       end
     end
   end
@@ -230,6 +292,20 @@ module ldg_demap
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    in_valid_i && !in_last_half_i |=> in_valid_i && in_half_i && in_last_half_i)
   else $error("ldg_demap: first half not followed by the second");
+
+  // An aborted job's figures stay frozen once the RE that was passing has been counted
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : gen_abort_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) abort_slots_i[s] && $past(
+        abort_slots_i[s]
+    ) && $past(
+        abort_slots_i[s], 2
+    ) && job_i[s].valid |-> $stable(
+        sat_count_o[s]
+    ) && $stable(
+        sinr_mean_o[s]
+    ))
+    else $error("ldg_demap: statistics of aborted slot %0d changed", s);
+  end
 `endif
 
 endmodule

@@ -4,6 +4,9 @@
 // the router, so nothing upstream ever stalls. After the last beat of a job has been taken
 // we offer its job_done record. A job's last beat enters an output buffer only while no
 // other job end is pending anywhere, so the records leave in job order.
+// REs of an aborted slot are dropped at the queue heads and in the output buffers, an open
+// packet of an aborted job is closed by an empty beat with TUSER.aborted, and each aborted job
+// then gets its done with the count of REs that left whole, oldest job first.
 module ldg_formatter
   import ldg_pkg::*;
 #(
@@ -11,39 +14,42 @@ module ldg_formatter
     parameter int unsigned LLR_DEPTH = 32,
     parameter int unsigned PRE_DEPTH = 16
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  job_slots_t                 job_i,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  job_slots_t                  job_i,
+    input  logic        [NUM_SLOTS-1:0] abort_slots_i,
+    input  logic                        drained_i,
+    output logic                        abort_idle_o,
     // Demapper halves
-    input  logic                       llr_valid_i,
-    input  logic        [  SLOT_W-1:0] llr_slot_i,
-    input  logic                       llr_half_i,
-    input  logic                       llr_last_half_i,
-    input  logic                       llr_first_i,
-    input  logic                       llr_last_symbol_i,
-    input  logic                       llr_last_job_i,
-    input  logic        [NARROW_W-1:0] llr_data_i,
-    output logic                       llr_credit_o,
+    input  logic                        llr_valid_i,
+    input  logic        [   SLOT_W-1:0] llr_slot_i,
+    input  logic                        llr_half_i,
+    input  logic                        llr_last_half_i,
+    input  logic                        llr_first_i,
+    input  logic                        llr_last_symbol_i,
+    input  logic                        llr_last_job_i,
+    input  logic        [ NARROW_W-1:0] llr_data_i,
+    output logic                        llr_credit_o,
     // Precoder halves
-    input  logic                       pre_valid_i,
-    input  logic        [  SLOT_W-1:0] pre_slot_i,
-    input  logic                       pre_half_i,
-    input  logic                       pre_first_i,
-    input  logic                       pre_last_symbol_i,
-    input  logic                       pre_last_job_i,
-    input  logic        [  WIDE_W-1:0] pre_data_i,
-    output logic                       pre_credit_o,
+    input  logic                        pre_valid_i,
+    input  logic        [   SLOT_W-1:0] pre_slot_i,
+    input  logic                        pre_half_i,
+    input  logic                        pre_first_i,
+    input  logic                        pre_last_symbol_i,
+    input  logic                        pre_last_job_i,
+    input  logic        [   WIDE_W-1:0] pre_data_i,
+    output logic                        pre_credit_o,
     // Streams
-    output narrow_out_t                llr_o,
-    input  logic                       llr_tready_i,
-    output wide_out_t                  pre_o,
-    input  logic                       pre_tready_i,
-    output logic                       llr_re_done_o,
-    output logic                       pre_re_done_o,
+    output narrow_out_t                 llr_o,
+    input  logic                        llr_tready_i,
+    output wide_out_t                   pre_o,
+    input  logic                        pre_tready_i,
+    output logic        [          1:0] llr_re_gone_o,
+    output logic        [          1:0] pre_re_gone_o,
     // Job end
-    output job_done_t                  done_o,
-    output logic                       done_valid_o,
-    input  logic                       done_ready_i
+    output job_done_t                   done_o,
+    output logic                        done_valid_o,
+    input  logic                        done_ready_i
 );
 
   localparam int unsigned UnitW = 16;  // two LLR bytes, the smallest step of a layer
@@ -258,6 +264,7 @@ module ldg_formatter
   logic llr_push;
   logic llr_skid_ready;
   logic end_busy;
+  logic llr_head_aborted;
 
   assign llr_two_beats = llr_head.meta.bytes > ByteCountW'(BeatBytes);
   assign llr_re_end = !llr_two_beats || llr_beat_q;
@@ -280,44 +287,98 @@ module ldg_formatter
           job_end: llr_re_end && llr_head.meta.last_job,
           slot: llr_head.meta.slot
       };
-  assign llr_push = llr_head_valid && llr_skid_ready && !(llr_beat.job_end && end_busy);
-  assign llr_pop = llr_push && llr_re_end;
+  assign llr_head_aborted = llr_head_valid && abort_slots_i[llr_head.meta.slot];
+  assign llr_push = llr_head_valid && !llr_head_aborted && llr_skid_ready &&
+      !(llr_beat.job_end && end_busy);
+  assign llr_pop = (llr_push && llr_re_end) || llr_head_aborted;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      llr_beat_q <= 1'b0;
+    end else if (llr_head_aborted) begin
       llr_beat_q <= 1'b0;
     end else if (llr_push) begin
       llr_beat_q <= !llr_re_end;
     end
   end
 
-  // Output buffer
+  // Output buffer and port. The port takes the stream fields and the head the bookkeeping ones.
+  /* verilator lint_off UNUSEDSIGNAL */
   llr_beat_t llr_out;
+  llr_beat_t llr_port;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic llr_out_valid;
+  logic llr_port_valid;
   logic llr_fire;
+  logic llr_drop;
+  logic llr_close_fire;
+  logic llr_open_q;
+  logic [SLOT_W-1:0] llr_open_slot_q;
+  logic [TAG_W-1:0] llr_open_tag_q;
+  logic llr_open_symbols_q;
+  logic llr_close_needed;
+  llr_beat_t llr_close_beat;
+
+  assign llr_close_needed = llr_open_q && abort_slots_i[llr_open_slot_q];
+  assign llr_close_beat = '{
+          tdata: '0,
+          tkeep: '0,
+          tuser: '{symbols: llr_open_symbols_q, aborted: 1'b1, tag: llr_open_tag_q, sof: 1'b0},
+          tlast: 1'b1,
+          re_end: 1'b0,
+          re_first: 1'b0,
+          job_end: 1'b0,
+          slot: llr_open_slot_q
+      };
 
   ldg_formatter_skid #(
       .data_t(llr_beat_t)
   ) u_llr_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_data_i  (llr_beat),
-      .in_valid_i (llr_push),
-      .in_ready_o (llr_skid_ready),
-      .out_data_o (llr_out),
-      .out_valid_o(llr_out_valid),
-      .out_ready_i(llr_tready_i)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .in_data_i     (llr_beat),
+      .in_valid_i    (llr_push),
+      .in_ready_o    (llr_skid_ready),
+      .head_o        (llr_out),
+      .head_valid_o  (llr_out_valid),
+      .head_aborted_i(abort_slots_i[llr_out.slot]),
+      .close_i       (llr_close_needed),
+      .close_data_i  (llr_close_beat),
+      .out_data_o    (llr_port),
+      .out_valid_o   (llr_port_valid),
+      .out_ready_i   (llr_tready_i),
+      .fire_o        (llr_fire),
+      .drop_o        (llr_drop),
+      .close_fire_o  (llr_close_fire)
   );
 
   assign llr_o = '{
-          tdata: llr_out.tdata,
-          tkeep: llr_out.tkeep,
-          tuser: llr_out.tuser,
-          tlast: llr_out.tlast,
-          tvalid: llr_out_valid
+          tdata: llr_port.tdata,
+          tkeep: llr_port.tkeep,
+          tuser: llr_port.tuser,
+          tlast: llr_port.tlast,
+          tvalid: llr_port_valid
       };
-  assign llr_fire = llr_out_valid && llr_tready_i;
-  assign llr_re_done_o = llr_fire && llr_out.re_end;
+
+  // An RE is gone when its last beat leaves or is dropped, or when its queue entry is dropped
+  assign llr_re_gone_o = 2'((llr_fire || llr_drop) && llr_out.re_end) + 2'(llr_head_aborted);
+
+  // Packet open on the port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      llr_open_q         <= 1'b0;
+      llr_open_slot_q    <= '0;
+      llr_open_tag_q     <= '0;
+      llr_open_symbols_q <= 1'b0;
+    end else if (llr_fire) begin
+      llr_open_q         <= !llr_out.tlast;
+      llr_open_slot_q    <= llr_out.slot;
+      llr_open_tag_q     <= llr_out.tuser.tag;
+      llr_open_symbols_q <= llr_out.tuser.symbols;
+    end else if (llr_close_fire) begin
+      llr_open_q <= 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Precoded stream
@@ -376,6 +437,8 @@ module ldg_formatter
   // Beats
   pre_beat_t pre_beat;
   logic pre_skid_ready;
+  logic pre_head_aborted;
+  logic pre_push;
 
   assign pre_beat = '{
           tdata: pre_head.data,
@@ -391,41 +454,90 @@ module ldg_formatter
           job_end: pre_head.half && pre_head.last_job,
           slot: pre_head.slot
       };
-  assign pre_pop = pre_head_valid && pre_skid_ready && !(pre_beat.job_end && end_busy);
+  assign pre_head_aborted = pre_head_valid && abort_slots_i[pre_head.slot];
+  assign pre_push = pre_head_valid && !pre_head_aborted && pre_skid_ready &&
+      !(pre_beat.job_end && end_busy);
+  assign pre_pop = pre_push || pre_head_aborted;
 
-  // Output buffer
+  // Output buffer and port. The port takes the stream fields and the head the bookkeeping ones.
+  /* verilator lint_off UNUSEDSIGNAL */
   pre_beat_t pre_out;
+  pre_beat_t pre_port;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic pre_out_valid;
+  logic pre_port_valid;
   logic pre_fire;
+  logic pre_drop;
+  logic pre_close_fire;
+  logic pre_open_q;
+  logic [SLOT_W-1:0] pre_open_slot_q;
+  logic [TAG_W-1:0] pre_open_tag_q;
+  logic pre_open_symbols_q;
+  logic pre_close_needed;
+  pre_beat_t pre_close_beat;
+
+  assign pre_close_needed = pre_open_q && abort_slots_i[pre_open_slot_q];
+  assign pre_close_beat = '{
+          tdata: '0,
+          tuser: '{symbols: pre_open_symbols_q, aborted: 1'b1, tag: pre_open_tag_q, sof: 1'b0},
+          tlast: 1'b1,
+          re_end: 1'b0,
+          re_first: 1'b0,
+          job_end: 1'b0,
+          slot: pre_open_slot_q
+      };
 
   ldg_formatter_skid #(
       .data_t(pre_beat_t)
   ) u_pre_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_data_i  (pre_beat),
-      .in_valid_i (pre_pop),
-      .in_ready_o (pre_skid_ready),
-      .out_data_o (pre_out),
-      .out_valid_o(pre_out_valid),
-      .out_ready_i(pre_tready_i)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .in_data_i     (pre_beat),
+      .in_valid_i    (pre_push),
+      .in_ready_o    (pre_skid_ready),
+      .head_o        (pre_out),
+      .head_valid_o  (pre_out_valid),
+      .head_aborted_i(abort_slots_i[pre_out.slot]),
+      .close_i       (pre_close_needed),
+      .close_data_i  (pre_close_beat),
+      .out_data_o    (pre_port),
+      .out_valid_o   (pre_port_valid),
+      .out_ready_i   (pre_tready_i),
+      .fire_o        (pre_fire),
+      .drop_o        (pre_drop),
+      .close_fire_o  (pre_close_fire)
   );
 
   assign pre_o = '{
-          tdata: pre_out.tdata,
-          tuser: pre_out.tuser,
-          tlast: pre_out.tlast,
-          tvalid: pre_out_valid
+          tdata: pre_port.tdata,
+          tuser: pre_port.tuser,
+          tlast: pre_port.tlast,
+          tvalid: pre_port_valid
       };
-  assign pre_fire = pre_out_valid && pre_tready_i;
-  assign pre_re_done_o = pre_fire && pre_out.re_end;
+  assign pre_re_gone_o = 2'((pre_fire || pre_drop) && pre_out.re_end) +
+      2'(pre_head_aborted && pre_head.half);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_open_q         <= 1'b0;
+      pre_open_slot_q    <= '0;
+      pre_open_tag_q     <= '0;
+      pre_open_symbols_q <= 1'b0;
+    end else if (pre_fire) begin
+      pre_open_q         <= !pre_out.tlast;
+      pre_open_slot_q    <= pre_out.slot;
+      pre_open_tag_q     <= pre_out.tuser.tag;
+      pre_open_symbols_q <= pre_out.tuser.symbols;
+    end else if (pre_close_fire) begin
+      pre_open_q <= 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // RE counts and job end
   // ---------------------------------------------------------------------------
 
-  logic [RE_COUNT_W-1:0] llr_count_q;
-  logic [RE_COUNT_W-1:0] pre_count_q;
+  logic [RE_COUNT_W-1:0] slot_count_q[NUM_SLOTS];
   logic [RE_COUNT_W-1:0] llr_count;
   logic [RE_COUNT_W-1:0] pre_count;
   logic llr_end_pending_q;
@@ -433,43 +545,87 @@ module ldg_formatter
   logic llr_job_end;
   logic pre_job_end;
 
-  assign llr_count = llr_out.re_first ? 1 : llr_count_q + 1'b1;
-  assign pre_count = pre_out.re_first ? 1 : pre_count_q + 1'b1;
+  assign llr_count = (llr_out.re_first ? '0 : slot_count_q[llr_out.slot]) + 1'b1;
+  assign pre_count = (pre_out.re_first ? '0 : slot_count_q[pre_out.slot]) + 1'b1;
   assign llr_job_end = llr_fire && llr_out.job_end;
   assign pre_job_end = pre_fire && pre_out.job_end;
   assign end_busy = done_valid_o || llr_end_pending_q || pre_end_pending_q;
 
+  // REs of each job whose beats have all left
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      llr_count_q <= '0;
-      pre_count_q <= '0;
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        slot_count_q[s] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        if (!job_i[s].valid) begin
+          slot_count_q[s] <= '0;
+        end else if (llr_fire && llr_out.re_end && llr_out.slot == SLOT_W'(s)) begin
+          slot_count_q[s] <= llr_count;
+        end else if (pre_fire && pre_out.re_end && pre_out.slot == SLOT_W'(s)) begin
+          slot_count_q[s] <= pre_count;
+        end
+      end
+    end
+  end
+
+  // Aborted jobs are reported once nothing of theirs is left anywhere, oldest first. Jobs take
+  // the slots in turn and finish in order, so the oldest job is in the slot after the last done.
+  logic [SLOT_W-1:0] oldest_slot_q;
+  logic [NUM_SLOTS-1:0] done_owed;
+  logic quiet;
+  logic abort_done;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      done_owed[s] = abort_slots_i[s] && job_i[s].valid;
+    end
+  end
+
+  assign quiet = drained_i && !llr_out_valid && !pre_out_valid && !llr_close_needed &&
+      !pre_close_needed && !llr_end_pending_q && !pre_end_pending_q;
+  assign abort_done = quiet && done_owed[oldest_slot_q] && !done_valid_o;
+  assign abort_idle_o = quiet && done_owed == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       llr_end_pending_q <= 1'b0;
       pre_end_pending_q <= 1'b0;
       done_valid_o <= 1'b0;
       done_o <= '0;
+      oldest_slot_q <= '0;
     end else begin
-      if (llr_fire && llr_out.re_end) begin
-        llr_count_q <= llr_count;
-      end
-      if (pre_fire && pre_out.re_end) begin
-        pre_count_q <= pre_count;
-      end
       if (llr_push && llr_beat.job_end) begin
         llr_end_pending_q <= 1'b1;
-      end else if (llr_job_end) begin
+      end else if (llr_job_end || (llr_drop && llr_out.job_end)) begin
         llr_end_pending_q <= 1'b0;
       end
-      if (pre_pop && pre_beat.job_end) begin
+      if (pre_push && pre_beat.job_end) begin
         pre_end_pending_q <= 1'b1;
-      end else if (pre_job_end) begin
+      end else if (pre_job_end || (pre_drop && pre_out.job_end)) begin
         pre_end_pending_q <= 1'b0;
+      end
+      if (done_valid_o && done_ready_i) begin
+        oldest_slot_q <= oldest_slot_q + SLOT_W'(1);
       end
       if (llr_job_end) begin
         done_valid_o <= 1'b1;
-        done_o <= '{slot: llr_out.slot, aborted: 1'b0, re_count: llr_count};
+        done_o <= '{
+            slot: llr_out.slot,
+            aborted: abort_slots_i[llr_out.slot],
+            re_count: llr_count
+        };
       end else if (pre_job_end) begin
         done_valid_o <= 1'b1;
-        done_o <= '{slot: pre_out.slot, aborted: 1'b0, re_count: pre_count};
+        done_o <= '{
+            slot: pre_out.slot,
+            aborted: abort_slots_i[pre_out.slot],
+            re_count: pre_count
+        };
+      end else if (abort_done) begin
+        done_valid_o <= 1'b1;
+        done_o <= '{slot: oldest_slot_q, aborted: 1'b1, re_count: slot_count_q[oldest_slot_q]};
       end else if (done_ready_i) begin
         done_valid_o <= 1'b0;
       end
@@ -502,7 +658,8 @@ module ldg_formatter
   else $error("ldg_formatter: job_done changed while stalled");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   llr_o.tvalid |-> llr_o.tkeep[0] && ((llr_o.tkeep + 1'b1) & llr_o.tkeep) == '0)
+                   llr_o.tvalid && !llr_o.tuser.aborted |->
+                   llr_o.tkeep[0] && ((llr_o.tkeep + 1'b1) & llr_o.tkeep) == '0)
   else $error("ldg_formatter: TKEEP not contiguous from byte 0");
 
   for (genvar k = 0; k < BeatBytes; k++) begin : gen_unused_byte_check
@@ -533,6 +690,52 @@ module ldg_formatter
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    llr_valid_i && llr_last_half_i |-> layout_q[llr_slot_i].total != '0)
   else $error("ldg_formatter: RE for a slot without layout");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |-> done_o.slot == oldest_slot_q)
+  else $error("ldg_formatter: job_done out of job order");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_valid_o && done_o.aborted |-> abort_slots_i[done_o.slot] &&
+                   done_o.re_count <= job_i[done_o.slot].re_count)
+  else $error("ldg_formatter: aborted job_done for a slot that is not aborted, or too many REs");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   llr_o.tvalid && llr_o.tuser.aborted |-> llr_o.tlast && !llr_o.tuser.sof &&
+                   llr_o.tkeep == '0 && llr_o.tdata == '0)
+  else $error("ldg_formatter: LLR closing beat not empty");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pre_o.tvalid && pre_o.tuser.aborted |-> pre_o.tlast && !pre_o.tuser.sof &&
+                   pre_o.tdata == '0)
+  else $error("ldg_formatter: precoded closing beat not empty");
+
+  // One closing beat per stream and abort, and nothing of an aborted slot after it
+  logic llr_closed_q;
+  logic pre_closed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      llr_closed_q <= 1'b0;
+      pre_closed_q <= 1'b0;
+    end else begin
+      llr_closed_q <= abort_slots_i != '0 && (llr_closed_q || llr_close_fire);
+      pre_closed_q <= abort_slots_i != '0 && (pre_closed_q || pre_close_fire);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) llr_close_fire |-> !llr_closed_q)
+  else $error("ldg_formatter: second LLR closing beat in one abort");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pre_close_fire |-> !pre_closed_q)
+  else $error("ldg_formatter: second precoded closing beat in one abort");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   llr_fire && llr_closed_q |-> !abort_slots_i[llr_out.slot])
+  else $error("ldg_formatter: LLR beat of an aborted slot after its closing beat");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pre_fire && pre_closed_q |-> !abort_slots_i[pre_out.slot])
+  else $error("ldg_formatter: precoded beat of an aborted slot after its closing beat");
 `endif
 
 endmodule

@@ -4,7 +4,9 @@
 // order). When the output side reports the job's last beat we take a copy of the slot's
 // statistics and clear the slot's valid, which also clears the units' own statistics. The slot
 // is loaded again only once the job's record has been written. Records leave in descriptor
-// order, a rejected descriptor's record after every earlier job's record.
+// order, a rejected descriptor's record after every earlier job's record. An abort marks every
+// job in flight in abort_o, waits for the output side's aborted done of each and for the units to
+// drain, and raises ABORT_DONE once their records and any error record are written.
 module ldg_job_engine #(
     parameter ldg_pkg::ldg_cfg_t CFG = ldg_pkg::LDG_CFG_DEFAULT,
     parameter type apb_req_t = ldg_pkg::apb_req_t,
@@ -23,6 +25,8 @@ module ldg_job_engine #(
     input ldg_pkg::job_done_t done_i,
     input logic done_valid_i,
     output logic done_ready_o,
+    output ldg_pkg::abort_t abort_o,
+    input logic abort_idle_i,
     input ldg_pkg::ingress_stats_t [ldg_pkg::NUM_SLOTS-1:0] ingress_stats_i,
     input ldg_pkg::output_stats_t [ldg_pkg::NUM_SLOTS-1:0] output_stats_i,
     input logic [15:0] zero_columns_i[ldg_pkg::NUM_SLOTS],
@@ -159,7 +163,7 @@ module ldg_job_engine #(
   logic r_ready;
 
   assign fetch_addr = desc_base + {42'd0, desc_cons, 6'd0};
-  assign fetch_req_valid = enable && !halted_q && !aborting_q && !error_pending_q &&
+  assign fetch_req_valid = enable && !halted_q && !aborting_q && !abort && !error_pending_q &&
       desc_cons != desc_prod && slot_state_q[load_slot_q] == SLOT_EMPTY;
 
   ldg_desc_fetch #(
@@ -202,15 +206,23 @@ module ldg_job_engine #(
   assign done_ready_o = 1'b1;
   assign done_fire = done_valid_i && slot_state_q[done_i.slot] == SLOT_ACTIVE;
   assign done_cancel = done_fire && done_i.aborted;
-  assign fetch_rsp_ready = !done_cancel;
 
+  // A descriptor that arrives during an abort, or in the cycle of the abort write, is dropped
+  // unchecked. Its read error still reports and halts, and waits for a record response in the
+  // same cycle because ERROR_INFO takes one error per cycle.
   logic fetch_fire;
   logic fetch_accept;
   logic fetch_reject;
+  logic fetch_drop;
+  logic fetch_drop_error;
+  logic record_rsp_valid;
 
+  assign fetch_drop = aborting_q || abort;
+  assign fetch_rsp_ready = !done_cancel && !(fetch_drop && record_rsp_valid);
   assign fetch_fire = fetch_rsp_valid && fetch_rsp_ready;
-  assign fetch_accept = fetch_fire && !aborting_q && fetch_rsp_code == ERR_NONE;
-  assign fetch_reject = fetch_fire && !aborting_q && fetch_rsp_code != ERR_NONE;
+  assign fetch_accept = fetch_fire && !fetch_drop && fetch_rsp_code == ERR_NONE;
+  assign fetch_reject = fetch_fire && !fetch_drop && fetch_rsp_code != ERR_NONE;
+  assign fetch_drop_error = fetch_fire && fetch_drop && fetch_rsp_code == ERR_AXI_READ;
 
   assign desc_cons_load = fetch_accept;
   assign desc_cons_value = (17'(fetch_index_q) + 17'd1 >= 17'(desc_size)) ? 16'd0 :
@@ -221,7 +233,6 @@ module ldg_job_engine #(
   logic record_req_ready;
   logic [AXI_ADDR_W-1:0] record_addr;
   record_t record;
-  logic record_rsp_valid;
   logic record_rsp_error;
   logic record_busy;
   logic [15:0] cpl_next;
@@ -266,7 +277,7 @@ module ldg_job_engine #(
       record.zero_columns = record_stats.zero_columns;
       record.framing_errors = record_stats.framing_errors;
       record.tag_errors = record_stats.tag_errors;
-      record.cycles = cycles_q[record_slot_q];
+      record.cycles = done_aborted_q[record_slot_q] ? '0 : cycles_q[record_slot_q];
       record.flags[FLAG_FRAMING] = record_stats.framing_errors != '0;
       record.flags[FLAG_TAG] = record_stats.tag_errors != '0;
       record.flags[FLAG_INPUT_SAT] = record_stats.input_saturations != '0;
@@ -325,15 +336,51 @@ module ldg_job_engine #(
   // Record outcome
   assign cpl_prod_advance = record_rsp_valid;
   assign jobs_done_advance = record_rsp_valid;
-  assign error_valid = record_rsp_valid && (record_rsp_error || writing_error_q);
-  assign error_code = record_rsp_error ? ERR_AXI_WRITE : error_code_q;
-  assign error_index = writing_index_q;
+  assign error_valid = (record_rsp_valid && (record_rsp_error || writing_error_q)) ||
+      fetch_drop_error;
+  assign error_code = fetch_drop_error ? ERR_AXI_READ :
+      record_rsp_error ? ERR_AXI_WRITE : error_code_q;
+  assign error_index = fetch_drop_error ? fetch_index_q : writing_index_q;
 
-  // Abort waits for the fetch and the record in flight and for every job to be recorded
+  // Abort
+  logic abort_start;
   logic abort_done;
+  logic [NUM_SLOTS-1:0] in_flight;
+  logic [NUM_SLOTS-1:0] abort_slots_q;
+  logic [NUM_SLOTS-1:0] abort_unrecorded_q;
 
-  assign abort_done = aborting_q && !fetch_busy && !record_busy && !error_pending_q &&
-      slot_state_q[0] == SLOT_EMPTY && slot_state_q[1] == SLOT_EMPTY;
+  // A done taken in the cycle of the abort write completes its job normally
+  always_comb begin
+    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+      in_flight[slot] = slot_state_q[slot] == SLOT_ACTIVE &&
+          !(done_fire && done_i.slot == SLOT_W'(slot));
+    end
+  end
+
+  assign abort_start = abort && !aborting_q;
+  assign abort_done = aborting_q && abort_idle_i && !fetch_busy && !record_busy &&
+      !error_pending_q && abort_unrecorded_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_slots_q      <= '0;
+      abort_unrecorded_q <= '0;
+    end else begin
+      if (abort_start) begin
+        abort_slots_q      <= in_flight;
+        abort_unrecorded_q <= in_flight;
+      end else begin
+        if (abort_done) begin
+          abort_slots_q <= '0;
+        end
+        if (record_rsp_valid && !writing_error_q) begin
+          abort_unrecorded_q[record_slot_q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign abort_o = '{active: aborting_q, slots: abort_slots_q};
 
   always_comb begin
     irq_set = '0;
@@ -355,13 +402,13 @@ module ldg_job_engine #(
       error_code_q    <= ERR_NONE;
       error_index_q   <= '0;
     end else begin
-      if (fetch_reject || (record_rsp_valid && record_rsp_error)) begin
+      if (fetch_reject || fetch_drop_error || (record_rsp_valid && record_rsp_error)) begin
         halted_q <= 1'b1;
       end else if (restart) begin
         halted_q <= 1'b0;
       end
 
-      if (abort) begin
+      if (abort_start) begin
         aborting_q <= 1'b1;
       end else if (abort_done) begin
         aborting_q <= 1'b0;
@@ -629,6 +676,32 @@ module ldg_job_engine #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_start |-> !cpl_full)
   else $error("ldg_job_engine: record written into a full completion ring");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_set[IRQ_ABORT_DONE] |-> abort_idle_i)
+  else $error("ldg_job_engine: ABORT_DONE while a unit holds aborted state");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      irq_set[IRQ_ABORT_DONE] |-> !fetch_busy && !record_busy && abort_unrecorded_q == '0)
+  else $error("ldg_job_engine: ABORT_DONE with a burst open or an aborted job unrecorded");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_o.slots != '0 |-> abort_o.active)
+  else $error("ldg_job_engine: aborted slots outside an abort");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_o.active && $past(
+      abort_o.active
+  ) |-> $stable(
+      abort_o.slots
+  ))
+  else $error("ldg_job_engine: aborted slots changed during an abort");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_o.active |-> !fetch_accept)
+  else $error("ldg_job_engine: descriptor accepted during an abort");
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : gen_abort_assertions
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        abort_o.slots[slot] |-> slot_state_q[slot] != SLOT_EMPTY || !abort_unrecorded_q[slot])
+    else $error("ldg_job_engine: aborted slot %0d emptied before its record", slot);
+  end
 `endif
 
 endmodule

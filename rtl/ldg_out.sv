@@ -3,6 +3,8 @@
 // and the formatter turns them into stream beats. The router holds a credit for every
 // formatter queue entry, so the datapaths never stall, and it starts a job on one stream
 // only after every beat of the other stream has left, which keeps the global job order.
+// On an abort we stop issuing the aborted slots' results, let what is inside drain into the
+// formatter, which drops it, and report idle once nothing of an aborted job is left.
 module ldg_out
   import ldg_pkg::*;
 #(
@@ -11,6 +13,8 @@ module ldg_out
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  job_slots_t                    job_i,
+    input  abort_t                        abort_i,
+    output logic                          abort_idle_o,
     input  release_t                      rel_i,
     input  logic                          rel_valid_i,
     output logic                          rel_ready_o,
@@ -51,27 +55,39 @@ module ldg_out
   logic [PendingW-1:0] pre_pending_q;
   logic llr_credit;
   logic pre_credit;
-  logic llr_re_done;
-  logic pre_re_done;
+  logic [1:0] llr_re_gone;
+  logic [1:0] pre_re_gone;
   logic take_llr_credit;
   logic take_pre_credits;
-  logic rel_fire;
+  logic [SLOT_W-1:0] route_slot;
+  logic held_aborted;
+  logic rel_ok;
+  logic re_issue;
 
   // Uplink payload fields, in up_payload_t order from bit 0
   assign rel_z = rel_i.payload[$bits(layer_vec_t)-1:0];
   assign rel_demap = rel_i.payload[$bits(layer_vec_t)+:$bits(rel_demap)];
   assign rel_down_payload = down_payload_t'(rel_i.payload);
-  assign rel_downlink = job_i[rel_i.slot].mode == MODE_DOWNLINK;
-  assign rel_two_halves = rel_downlink || job_i[rel_i.slot].layers > LAYER_CNT_W'(HalfLayers);
+
+  // The second half of an RE whose slot is aborted after its first half is issued without a
+  // release, so the datapaths see whole REs and the credits stay exact. The formatter drops it.
+  logic [SLOT_W-1:0] issue_slot_q;
+
+  assign held_aborted = half_q && abort_i.slots[issue_slot_q];
+  assign route_slot = held_aborted ? issue_slot_q : rel_i.slot;
+  assign rel_downlink = job_i[route_slot].mode == MODE_DOWNLINK;
+  assign rel_two_halves = rel_downlink || job_i[route_slot].layers > LAYER_CNT_W'(HalfLayers);
   assign last_half = !rel_two_halves || half_q;
 
   // An uplink RE takes one queue entry, a downlink RE one entry per half. Both entries of a
   // downlink RE are taken with its first half, so its halves always pass back to back.
   assign up_ok = pre_pending_q == '0 && (half_q || llr_credits_q != '0);
   assign down_ok = llr_pending_q == '0 && (half_q || pre_credits_q >= CreditW'(2));
-  assign issue = rel_valid_i && (rel_downlink ? down_ok : up_ok);
-  assign rel_ready_o = issue && last_half;
-  assign rel_fire = rel_valid_i && rel_ready_o;
+  assign rel_ok = rel_valid_i && !held_aborted && !abort_i.slots[rel_i.slot] &&
+      (rel_downlink ? down_ok : up_ok);
+  assign issue = rel_ok || held_aborted;
+  assign rel_ready_o = rel_ok && last_half;
+  assign re_issue = issue && last_half;
   assign take_llr_credit = issue && !rel_downlink && !half_q;
   assign take_pre_credits = issue && rel_downlink && !half_q;
 
@@ -88,16 +104,15 @@ module ldg_out
       end
       llr_credits_q <= llr_credits_q - CreditW'(take_llr_credit) + CreditW'(llr_credit);
       pre_credits_q <= pre_credits_q - (take_pre_credits ? CreditW'(2) : '0) + CreditW'(pre_credit);
-      llr_pending_q <= llr_pending_q + PendingW'(rel_fire && !rel_downlink) -
-          PendingW'(llr_re_done);
-      pre_pending_q <= pre_pending_q + PendingW'(rel_fire && rel_downlink) - PendingW'(pre_re_done);
+      llr_pending_q <= llr_pending_q + PendingW'(re_issue && !rel_downlink) -
+          PendingW'(llr_re_gone);
+      pre_pending_q <= pre_pending_q + PendingW'(re_issue && rel_downlink) - PendingW'(pre_re_gone);
     end
   end
 
   // Issue registers
   logic demap_valid_q;
   logic precode_valid_q;
-  logic [SLOT_W-1:0] issue_slot_q;
   logic issue_half_q;
   logic issue_last_half_q;
   logic issue_first_q;
@@ -122,9 +137,11 @@ module ldg_out
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
+      issue_half_q      <= half_q;
+      issue_last_half_q <= last_half;
+    end
+    if (rel_ok) begin
       issue_slot_q        <= rel_i.slot;
-      issue_half_q        <= half_q;
-      issue_last_half_q   <= last_half;
       issue_first_q       <= rel_i.first_of_job;
       issue_last_symbol_q <= rel_i.last_of_symbol;
       issue_last_job_q    <= rel_i.last_of_job;
@@ -162,6 +179,7 @@ module ldg_out
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .job_i            (job_i),
+      .abort_slots_i    (abort_i.slots),
       .in_valid_i       (demap_valid_q),
       .in_slot_i        (issue_slot_q),
       .in_half_i        (issue_half_q),
@@ -198,6 +216,7 @@ module ldg_out
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .job_i            (job_i),
+      .abort_slots_i    (abort_i.slots),
       .in_valid_i       (precode_valid_q),
       .in_slot_i        (issue_slot_q),
       .in_half_i        (issue_half_q),
@@ -218,6 +237,11 @@ module ldg_out
       .sat_count_o      (precode_sat)
   );
 
+  logic drained;
+  logic formatter_abort_idle;
+
+  assign drained = llr_pending_q == '0 && pre_pending_q == '0 && !half_q;
+
   ldg_formatter #(
       .CFG      (CFG),
       .LLR_DEPTH(LlrDepth),
@@ -226,6 +250,9 @@ module ldg_out
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .job_i            (job_i),
+      .abort_slots_i    (abort_i.slots),
+      .drained_i        (drained),
+      .abort_idle_o     (formatter_abort_idle),
       .llr_valid_i      (demap_valid),
       .llr_slot_i       (demap_slot),
       .llr_half_i       (demap_half),
@@ -247,12 +274,14 @@ module ldg_out
       .llr_tready_i     (llr_tready_i),
       .pre_o            (pre_o),
       .pre_tready_i     (pre_tready_i),
-      .llr_re_done_o    (llr_re_done),
-      .pre_re_done_o    (pre_re_done),
+      .llr_re_gone_o    (llr_re_gone),
+      .pre_re_gone_o    (pre_re_gone),
       .done_o           (done_o),
       .done_valid_o     (done_valid_o),
       .done_ready_i     (done_ready_i)
   );
+
+  assign abort_idle_o = drained && formatter_abort_idle;
 
   // Statistics of the job in each slot
   always_comb begin
@@ -272,11 +301,21 @@ module ldg_out
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_valid_i |-> job_i[rel_i.slot].valid)
   else $error("ldg_out: release for an empty job slot");
 
+  // The reorder buffer withdraws a release of a slot that is aborted meanwhile
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rel_valid_i && !rel_ready_o |=> rel_valid_i && $stable(
+                   rel_valid_i && !rel_ready_o |=> (rel_valid_i && $stable(
       rel_i
-  ))
+  )) || abort_i.slots[$past(
+      rel_i.slot
+  )])
   else $error("ldg_out: release changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rel_ready_o && rel_valid_i |-> !abort_i.slots[rel_i.slot])
+  else $error("ldg_out: release of an aborted slot taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i.slots != '0 |-> abort_i.active)
+  else $error("ldg_out: aborted slots outside an abort");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    llr_pending_q == '0 || pre_pending_q == '0)
@@ -287,7 +326,7 @@ module ldg_out
   else $error("ldg_out: more credits than queue entries");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(llr_re_done && llr_pending_q == '0) && !(pre_re_done && pre_pending_q == '0))
+                   PendingW'(llr_re_gone) <= llr_pending_q && PendingW'(pre_re_gone) <= pre_pending_q)
   else $error("ldg_out: RE left a stream that held none");
 `endif
 

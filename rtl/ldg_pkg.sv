@@ -459,7 +459,7 @@ package ldg_pkg;
   localparam int unsigned ABORT_DRAIN_CYCLES = 256;
 
   // REs of an aborted job that the output side may count in its statistics beyond re_count
-  localparam int unsigned ABORT_OUTPUT_SLACK = 8;
+  localparam int unsigned ABORT_OUTPUT_SLACK = 35;
 
   // Channel-buffer bundle events and release
   typedef struct packed {

@@ -1,7 +1,8 @@
 // Precoder output: 32 antennas of a downlink RE per cycle, so every RE passes as two halves.
 // We form the gain g_m from the amplitude target and the inverse norm once per half, scale
 // every component of t', round it by the norm exponent and saturate it to Q4.11. Halves
-// leave exactly four cycles after they enter, and saturations are counted per job slot.
+// leave exactly four cycles after they enter, and saturations are counted per job slot
+// except for halves of an aborted slot. A job none of whose REs was counted reads zero.
 module ldg_precode_out
   import ldg_pkg::*;
 #(
@@ -11,6 +12,7 @@ module ldg_precode_out
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  job_slots_t                          job_i,
+    input  logic       [   NUM_SLOTS-1:0]       abort_slots_i,
     input  logic                                in_valid_i,
     input  logic       [      SLOT_W-1:0]       in_slot_i,
     input  logic                                in_half_i,
@@ -171,6 +173,10 @@ module ldg_precode_out
 
   // Stage 5: output saturation count
   logic [6:0] half_sat;
+  logic sat_valid;
+  logic sat_first_valid_q;
+  logic [NUM_SLOTS-1:0][15:0] sat_count;
+  logic [NUM_SLOTS-1:0] sat_started_q;
 
   always_comb begin
     half_sat = '0;
@@ -185,12 +191,39 @@ module ldg_precode_out
   ) u_sat_count (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .valid_i    (valid_q[Latency]),
+      .valid_i    (sat_valid),
       .slot_i     (meta_q[Latency].slot),
       .clear_i    (meta_q[Latency].first && !meta_q[Latency].half),
       .increment_i(half_sat),
-      .count_o    (sat_count_o)
+      .count_o    (sat_count)
   );
+
+  // An RE is counted whole or not at all, so its second half follows the first half's choice
+  assign sat_valid = valid_q[Latency] && (meta_q[Latency].half ? sat_first_valid_q :
+      !abort_slots_i[meta_q[Latency].slot]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_first_valid_q <= 1'b0;
+      sat_started_q <= '0;
+    end else begin
+      sat_first_valid_q <= sat_valid;
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        if (!job_i[s].valid) begin
+          sat_started_q[s] <= 1'b0;
+        end else if (sat_valid && meta_q[Latency].slot == SLOT_W'(s) && meta_q[Latency].first &&
+                     !meta_q[Latency].half) begin
+          sat_started_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      sat_count_o[s] = sat_started_q[s] ? sat_count[s] : '0;
+    end
+  end
 
 `ifndef SYNTHESIS
   // Assertions
@@ -200,6 +233,17 @@ module ldg_precode_out
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    in_valid_i && !in_half_i |=> in_valid_i && in_half_i)
   else $error("ldg_precode_out: first half not followed by the second");
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : gen_abort_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) abort_slots_i[s] && $past(
+        abort_slots_i[s]
+    ) && $past(
+        abort_slots_i[s], 2
+    ) && job_i[s].valid |-> $stable(
+        sat_count_o[s]
+    ))
+    else $error("ldg_precode_out: saturation count of aborted slot %0d changed", s);
+  end
 `endif
 
 endmodule

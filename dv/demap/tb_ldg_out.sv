@@ -9,6 +9,7 @@ module tb_ldg_out;
   localparam int unsigned RandomJobs = 140;
   localparam int unsigned ResetJobs = 12;
   localparam int unsigned RateRes = 600;
+  localparam int unsigned AbortRounds = 40;
   localparam string CoverPoints[15] = '{
       "LLR inside, 1 bits per axis",
       "LLR inside, 2 bits per axis",
@@ -36,7 +37,10 @@ module tb_ldg_out;
     logic sof;
     logic [TAG_W-1:0] tag;
     logic symbols;
+    logic re_end;
   } beat_t;
+
+  typedef longint unsigned acc_row_t[MAX_LAYERS];
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -56,11 +60,15 @@ module tb_ldg_out;
   logic done_valid;
   logic done_ready;
   output_stats_t [NUM_SLOTS-1:0] stats;
+  abort_t abort;
+  logic abort_idle;
 
   ldg_out dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .job_i       (job_slots),
+      .abort_i     (abort),
+      .abort_idle_o(abort_idle),
       .rel_i       (rel),
       .rel_valid_i (rel_valid),
       .rel_ready_o (rel_ready),
@@ -144,6 +152,15 @@ module tb_ldg_out;
     int unsigned seen;
     int unsigned saturations;
     logic [31:0] sinr_mean[MAX_LAYERS];
+    // Statistics after the first k REs, for the counts of an aborted job
+    int unsigned sat_prefix[$];
+    acc_row_t acc_prefix[$];
+    // Abort state as the monitors see it
+    bit aborted;
+    bit complete_at_abort;
+    bit closed;
+    bit finished;
+    int unsigned re_seen;
     tb_random random;
     tb_cover points;
 
@@ -382,8 +399,15 @@ module tb_ldg_out;
       downlink = spec.mode == MODE_DOWNLINK;
       active_antennas = int'(antennas_of(params.antennas));
       seen = 0;
+      re_seen = 0;
+      aborted = 0;
+      complete_at_abort = 0;
+      closed = 0;
+      finished = 0;
       saturations = 0;
       foreach (acc[u]) acc[u] = 0;
+      sat_prefix.push_back(0);
+      acc_prefix.push_back(acc);
 
       for (int re = 0; re < re_count; re++) begin
         release_t item;
@@ -424,6 +448,7 @@ module tb_ldg_out;
             beat.sof = item.first_of_job && first == 0;
             beat.tag = params.tag;
             beat.symbols = spec.out_symbols;
+            beat.re_end = first + NARROW_W / 8 >= bytes.size();
             beats.push_back(beat);
           end
         end else begin
@@ -468,11 +493,14 @@ module tb_ldg_out;
             beat.sof = item.first_of_job && half == 0;
             beat.tag = params.tag;
             beat.symbols = 1'b0;
+            beat.re_end = half == 1;
             beats.push_back(beat);
           end
           saturations += sat;
         end
         res.push_back(item);
+        sat_prefix.push_back(saturations > 65535 ? 65535 : saturations);
+        acc_prefix.push_back(acc);
       end
 
       for (int u = 0; u < MAX_LAYERS; u++) begin
@@ -481,6 +509,14 @@ module tb_ldg_out;
         sinr_mean[u] = downlink ? 32'd0 : (mean > big_t'(32'hFFFF_FFFF) ? '1 : 32'(mean));
       end
       if (saturations > 65535) saturations = 65535;
+    endfunction
+
+    // SINR mean of layer u over the first k REs
+    function logic [31:0] sinr_after(int unsigned k, int unsigned u);
+      big_t mean;
+      if (downlink) return 32'd0;
+      mean = round_shift(big_t'(56'(acc_prefix[k][u])), 16);
+      return mean > big_t'(32'hFFFF_FFFF) ? '1 : 32'(mean);
     endfunction
 
   endclass
@@ -514,6 +550,8 @@ module tb_ldg_out;
   // ---------------------------------------------------------------------------
 
   tb_job jobs[$];
+  // Jobs take the slots in turn across runs, as the job engine loads them, until a reset
+  int unsigned slot_base;
   int unsigned passed;
   int unsigned failed;
   int unsigned done_count;
@@ -534,16 +572,33 @@ module tb_ldg_out;
   logic pre_stalled;
   logic done_stalled;
 
+  // Abort: the beat each stream had on offer when the abort was written may still leave
+  bit llr_keep_offered;
+  bit pre_keep_offered;
+  bit llr_open;
+  bit pre_open;
+  bit abort_first_cycle;
+  int unsigned aborts_run;
+  int unsigned closing_beats;
+  int unsigned slack_seen;
+
   function automatic void fail(input string message);
     failed++;
     if (failed <= 30) $display("demap: cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_of(int unsigned job_index);
+    return SLOT_W'((slot_base + job_index) % NUM_SLOTS);
   endfunction
 
   function automatic void check_beat(bit wide, logic [WIDE_W-1:0] data, logic [NARROW_W/8-1:0] keep,
                                      logic last, out_user_t user);
     tb_job job;
     beat_t want;
-    while (oldest < jobs.size() && jobs[oldest].seen == jobs[oldest].beats.size()) oldest++;
+    while (oldest < jobs.size() &&
+           (jobs[oldest].seen == jobs[oldest].beats.size() || jobs[oldest].finished)) begin
+      oldest++;
+    end
     if (oldest >= jobs.size()) begin
       fail($sformatf("%s beat with no job pending", wide ? "precoded" : "LLR"));
       return;
@@ -556,7 +611,19 @@ module tb_ldg_out;
           ));
       return;
     end
+    if (user.aborted) begin
+      check_closing(wide, job, data, keep, last, user);
+      return;
+    end
+    if (job.aborted && !job.complete_at_abort) begin
+      if (wide ? !pre_keep_offered : !llr_keep_offered) begin
+        fail($sformatf("job %s beat %0d left after the abort", job.name, job.seen));
+      end
+      if (wide) pre_keep_offered = 1'b0;
+      else llr_keep_offered = 1'b0;
+    end
     want = job.beats[job.seen];
+    if (want.re_end) job.re_seen++;
     if (wide ? data != want.data : data[NARROW_W-1:0] != want.data[NARROW_W-1:0]) begin
       fail($sformatf("job %s beat %0d data differs", job.name, job.seen));
       for (int k = 0; k < (wide ? WIDE_W : NARROW_W) / 8; k++) begin
@@ -576,6 +643,55 @@ module tb_ldg_out;
       passed++;
     end
     job.seen++;
+  endfunction
+
+  // Closing beat of a packet cut short by the abort
+  function automatic void check_closing(bit wide, tb_job job, logic [WIDE_W-1:0] data,
+                                        logic [NARROW_W/8-1:0] keep, logic last, out_user_t user);
+    closing_beats++;
+    if (!job.aborted || job.complete_at_abort) begin
+      fail($sformatf("closing beat for job %s, which is not aborted", job.name));
+    end else if (job.closed) begin
+      fail($sformatf("second closing beat for job %s", job.name));
+    end else if (job.seen == 0 || job.beats[job.seen-1].last) begin
+      fail($sformatf("closing beat for job %s without an open packet", job.name));
+    end else if (!last || user.sof || user.tag != job.params.tag ||
+                 user.symbols != (!wide && job.params.out_symbols) || data != '0 || keep != '0) begin
+      fail($sformatf(
+           "job %s closing beat TLAST %0d TUSER %h data or TKEEP not zero", job.name, last, user));
+    end else begin
+      passed++;
+    end
+    job.closed = 1'b1;
+    if (wide) pre_keep_offered = 1'b0;
+    else llr_keep_offered = 1'b0;
+  endfunction
+
+  // The statistics of an aborted job cover its counted REs and at most ABORT_OUTPUT_SLACK more
+  function automatic bit stats_cover(tb_job job, int unsigned count, output_stats_t seen);
+    int unsigned high;
+    int sat_at;
+    int sinr_at;
+    high = count + ABORT_OUTPUT_SLACK;
+    if (high > job.res.size()) high = job.res.size();
+    sat_at  = -1;
+    sinr_at = -1;
+    for (int unsigned k = count; k <= high; k++) begin
+      bit same;
+      if (sat_at < 0 && seen.output_saturations == 16'(job.sat_prefix[k])) sat_at = int'(k);
+      same = 1'b1;
+      for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
+        if (seen.sinr_mean[u] != job.sinr_after(k, u)) same = 1'b0;
+      end
+      if (sinr_at < 0 && same) sinr_at = int'(k);
+    end
+    if (sat_at >= 0 && unsigned'(sat_at) - count > slack_seen) begin
+      slack_seen = unsigned'(sat_at) - count;
+    end
+    if (sinr_at >= 0 && unsigned'(sinr_at) - count > slack_seen) begin
+      slack_seen = unsigned'(sinr_at) - count;
+    end
+    return sat_at >= 0 && sinr_at >= 0;
   endfunction
 
   initial
@@ -601,12 +717,26 @@ module tb_ldg_out;
         pre_last     <= pre;
         done_last    <= done;
 
+        // Idle report of the abort
+        if (abort.active) begin
+          bit owed;
+          owed = 1'b0;
+          foreach (jobs[j]) begin
+            if (jobs[j].aborted && !jobs[j].complete_at_abort && !jobs[j].finished) owed = 1'b1;
+          end
+          if (abort_first_cycle && owed && abort_idle) fail("idle in the first cycle of the abort");
+          if (abort_idle && owed) fail("idle while an aborted job has no done");
+          abort_first_cycle = 1'b0;
+        end
+
         if (rel_valid && rel_ready) begin
+          if (abort.slots[rel.slot]) fail("release of an aborted slot taken");
           rel_fired <= 1'b1;
           if (timing_armed && first_release_cycle == 0) first_release_cycle = cycle;
         end
         if (llr.tvalid && llr_tready) begin
           check_beat(1'b0, WIDE_W'(llr.tdata), llr.tkeep, llr.tlast, llr.tuser);
+          llr_open = !llr.tlast;
           llr_beats++;
           if (timing_armed) begin
             if (first_beat_cycle == 0) first_beat_cycle = cycle;
@@ -615,6 +745,7 @@ module tb_ldg_out;
         end
         if (pre.tvalid && pre_tready) begin
           check_beat(1'b1, pre.tdata, '0, pre.tlast, pre.tuser);
+          pre_open = !pre.tlast;
           pre_beats++;
           if (timing_armed) begin
             if (first_beat_cycle == 0) first_beat_cycle = cycle;
@@ -629,11 +760,40 @@ module tb_ldg_out;
           end else begin
             tb_job job;
             job = jobs[done_count];
-            if (job.seen != job.beats.size()) begin
+            if (job.aborted && !job.complete_at_abort) begin
+              bit open;
+              open = job.seen != 0 && !job.beats[job.seen-1].last;
+              if (done.slot != slot_of(
+                      done_count
+                  ) || !done.aborted || done.re_count != job.re_seen) begin
+                fail($sformatf(
+                     "aborted job %s done slot %0d aborted %0d RE count %0d want %0d",
+                     job.name,
+                     done.slot,
+                     done.aborted,
+                     done.re_count,
+                     job.re_seen
+                     ));
+              end else if (open && !job.closed) begin
+                fail($sformatf("aborted job %s done with its packet still open", job.name));
+              end else if (!stats_cover(job, done.re_count, stats[done.slot])) begin
+                fail($sformatf(
+                     "aborted job %s statistics (saturations %0d) cover none of %0d to %0d REs",
+                     job.name,
+                     stats[done.slot].output_saturations,
+                     done.re_count,
+                     done.re_count + ABORT_OUTPUT_SLACK
+                     ));
+              end else begin
+                passed++;
+              end
+              job.finished = 1'b1;
+            end else if (job.seen != job.beats.size()) begin
               fail($sformatf(
                    "job %s done after %0d of %0d beats", job.name, job.seen, job.beats.size()));
-            end else if (done.slot != SLOT_W'(done_count % NUM_SLOTS) || done.aborted ||
-                       done.re_count != job.res.size()) begin
+            end else if (done.slot != slot_of(
+                    done_count
+                ) || done.aborted || done.re_count != job.res.size()) begin
               fail($sformatf(
                    "job %s done slot %0d aborted %0d RE count %0d want %0d",
                    job.name,
@@ -699,10 +859,10 @@ module tb_ldg_out;
         cleared_at[s] = 32'(cycle);
       end
     end
-    // Load the next job into its slot
-    if (loaded < end_job && loaded < done_count + NUM_SLOTS) begin
+    // Load the next job into its slot, never during an abort
+    if (!abort.active && loaded < end_job && loaded < done_count + NUM_SLOTS) begin
       int s;
-      s = loaded % NUM_SLOTS;
+      s = int'(slot_of(loaded));
       if (!slot_busy[s] && 32'(cycle) > cleared_at[s] + 1 && rng.chance(60)) begin
         job_slots[s] = jobs[loaded].params;
         slot_busy[s] = 1'b1;
@@ -722,7 +882,7 @@ module tb_ldg_out;
       locate(released, job_index, re_index);
       if (job_index < loaded && rng.chance(valid_percent)) begin
         rel = jobs[job_index].res[re_index];
-        rel.slot = SLOT_W'(job_index % NUM_SLOTS);
+        rel.slot = slot_of(job_index);
         rel_valid = 1'b1;
       end
     end
@@ -750,7 +910,93 @@ module tb_ldg_out;
     foreach (jobs[j]) res_before.push_back(res_before[j] + jobs[j].res.size());
   endfunction
 
+  // Abort every job in flight, as the job engine would one cycle after the write: the reorder
+  // buffer withdraws its release and drops the jobs' remaining REs.
+  task automatic start_abort();
+    abort.active = 1'b1;
+    abort.slots  = '0;
+    for (int unsigned j = done_count; j < loaded; j++) begin
+      abort.slots[slot_of(j)] = 1'b1;
+      jobs[j].aborted = 1'b1;
+      jobs[j].complete_at_abort = done_valid && done.slot == slot_of(j);
+    end
+    llr_keep_offered  = llr_stalled;
+    pre_keep_offered  = pre_stalled;
+    abort_first_cycle = 1'b1;
+    if (rel_fired) begin
+      rel_fired = 1'b0;
+      released++;
+    end
+    rel_valid = 1'b0;
+    released  = res_before[loaded];
+    aborts_run++;
+  endtask
+
+  function automatic bit abort_over();
+    for (int unsigned j = 0; j < loaded; j++) begin
+      if (jobs[j].aborted && !jobs[j].complete_at_abort && !jobs[j].finished) return 1'b0;
+    end
+    return abort_idle;
+  endfunction
+
+  typedef enum int {
+    ABORT_NO_PACKET,
+    ABORT_LLR_OFFERED,
+    ABORT_PRE_OPEN,
+    ABORT_ANY_TIME
+  } abort_kind_e;
+
+  function automatic bit abort_trigger(abort_kind_e kind);
+    if (loaded == done_count) return 1'b0;
+    case (kind)
+      ABORT_NO_PACKET:
+      return released > res_before[done_count] && jobs[done_count].seen == 0 &&
+            !llr_open && !pre_open;
+      ABORT_LLR_OFFERED: return llr_open && llr_stalled;
+      ABORT_PRE_OPEN: return pre_open;
+      default: return rng.chance(3);
+    endcase
+  endfunction
+
+  // Run a job list with one abort of the given kind; the jobs loaded after it run normally
+  task automatic run_abort(input string label, input abort_kind_e kind,
+                           input int unsigned max_cycles);
+    longint unsigned start;
+    longint unsigned abort_cycle;
+    bit triggered;
+    index_jobs();
+    start = cycle;
+    triggered = 1'b0;
+    abort_cycle = 0;
+    while (done_count < jobs.size() && cycle - start < 64'(max_cycles)) begin
+      next_cycle();
+      if (!triggered && abort_trigger(kind)) begin
+        start_abort();
+        triggered   = 1'b1;
+        abort_cycle = cycle;
+      end else if (abort.active && abort_over()) begin
+        abort = '0;
+      end else if (abort.active && cycle - abort_cycle > 3000) begin
+        fail($sformatf("%s: abort not over after 3000 cycles", label));
+        abort = '0;
+      end
+      drive_step(jobs.size());
+    end
+    if (!triggered) fail($sformatf("%s: abort condition never reached", label));
+    if (done_count < jobs.size()) begin
+      fail($sformatf(
+           "%s: %0d of %0d jobs done after %0d cycles", label, done_count, jobs.size(), max_cycles
+           ));
+    end
+    next_cycle();
+    rel_valid = 1'b0;
+  endtask
+
   task automatic start_run();
+    llr_open = 1'b0;
+    pre_open = 1'b0;
+    abort = '0;
+    slot_base = (slot_base + done_count) % NUM_SLOTS;
     jobs.delete();
     oldest = 0;
     done_count = 0;
@@ -858,6 +1104,12 @@ module tb_ldg_out;
     llr_stalled = 0;
     pre_stalled = 0;
     done_stalled = 0;
+    aborts_run = 0;
+    slot_base = 0;
+    done_count = 0;
+    closing_beats = 0;
+    slack_seen = 0;
+    abort_first_cycle = 0;
     ready_percent = 100;
     done_percent = 100;
     valid_percent = 100;
@@ -869,6 +1121,7 @@ module tb_ldg_out;
     pre_tready = 1'b0;
     done_ready = 1'b0;
     job_slots = '0;
+    abort = '0;
     repeat (5) next_cycle();
     rst_n = 1'b1;
 
@@ -898,12 +1151,54 @@ module tb_ldg_out;
     rel_valid = 1'b0;
     repeat (4) next_cycle();
     start_run();
+    slot_base = 0;
     next_cycle();
     rst_n = 1'b1;
     for (int j = 0; j < ResetJobs; j++) begin
       jobs.push_back(make_job(random_spec(), $sformatf("after-reset-%0d", j)));
     end
     run_jobs("after reset", 1'b1, 100000);
+
+    // Aborts: no open packet, an open LLR packet with a beat on offer, an open precoded packet,
+    // symbol output, and aborts at random moments under random pressure
+    start_run();
+    jobs.push_back(make_job(spec_of(MODE_MMSE, 16, -1, 0, 0, 12), "abort-quiet"));
+    jobs.push_back(make_job(spec_of(MODE_BOX, 4, -1, 0, 0, 3), "abort-quiet-next"));
+    jobs.push_back(make_job(spec_of(MODE_DOWNLINK, 4, 0, 0, 0, 3), "after-quiet"));
+    ready_percent = 100;
+    valid_percent = 100;
+    done_percent  = 100;
+    run_abort("abort with no open packet", ABORT_NO_PACKET, 20000);
+    start_run();
+    jobs.push_back(make_job(spec_of(MODE_MMSE, 16, 3, 0, 1, 24), "abort-llr"));
+    jobs.push_back(make_job(spec_of(MODE_MMSE, 8, -1, 0, 0, 5), "abort-llr-next"));
+    jobs.push_back(make_job(spec_of(MODE_MMSE, 3, -1, 0, 0, 4), "after-llr"));
+    ready_percent = 30;
+    run_abort("abort with an open LLR packet", ABORT_LLR_OFFERED, 40000);
+    start_run();
+    jobs.push_back(make_job(spec_of(MODE_DOWNLINK, 4, 0, 0, 0, 20), "abort-pre"));
+    jobs.push_back(make_job(spec_of(MODE_MMSE, 8, -1, 0, 0, 5), "abort-pre-next"));
+    jobs.push_back(make_job(spec_of(MODE_DOWNLINK, 2, 0, 0, 0, 3), "after-pre"));
+    ready_percent = 40;
+    run_abort("abort with an open precoded packet", ABORT_PRE_OPEN, 40000);
+    start_run();
+    jobs.push_back(make_job(spec_of(MODE_MMSE, 12, -1, 1, 0, 24), "abort-symbols"));
+    jobs.push_back(make_job(spec_of(MODE_MMSE, 2, -1, 1, 0, 5), "after-symbols"));
+    ready_percent = 30;
+    run_abort("abort in symbol mode", ABORT_LLR_OFFERED, 40000);
+    for (int round = 0; round < AbortRounds; round++) begin
+      start_run();
+      for (int j = 0; j < 6; j++) begin
+        jobs.push_back(make_job(random_spec(), $sformatf("abort-random-%0d-%0d", round, j)));
+      end
+      ready_percent = rng.chance(30) ? 100 : rng.range(5, 95);
+      done_percent  = rng.chance(20) ? rng.range(1, 10) : rng.range(30, 100);
+      valid_percent = rng.chance(50) ? 100 : rng.range(20, 95);
+      run_abort($sformatf("abort round %0d", round), ABORT_ANY_TIME, 40000);
+    end
+    $display("demap: %0d aborts, %0d closing beats, statistics slack up to %0d REs", aborts_run,
+             closing_beats, slack_seen);
+    if (closing_beats == 0) fail("no closing beat in the abort tests");
 
     // Rates without backpressure
     measure_rate("rate-8", spec_of(MODE_MMSE, 8, 3, 0, 1, RateRes / 2), 0.95);

@@ -26,6 +26,8 @@ module tb_ldg_job_engine;
   job_done_t done;
   logic done_valid;
   logic done_ready;
+  abort_t abort;
+  logic abort_idle;
   ingress_stats_t [NUM_SLOTS-1:0] ingress_stats;
   output_stats_t [NUM_SLOTS-1:0] output_stats;
   logic [15:0] zero_columns[NUM_SLOTS];
@@ -51,6 +53,8 @@ module tb_ldg_job_engine;
       .done_i          (done),
       .done_valid_i    (done_valid),
       .done_ready_o    (done_ready),
+      .abort_o         (abort),
+      .abort_idle_i    (abort_idle),
       .ingress_stats_i (ingress_stats),
       .output_stats_i  (output_stats),
       .zero_columns_i  (zero_columns),
@@ -100,9 +104,12 @@ module tb_ldg_job_engine;
     bit events_made;
     longint unsigned start_cycle;
     longint unsigned done_cycle;
+    logic [31:0] abort_re_count;  // REs the output side reports for an aborted job
+    longint unsigned abort_due;
   } job_info_t;
 
   job_info_t jobs[$];
+  int aborted_unrecorded;  // aborted jobs whose records have not been seen
   int unsigned record_order_q[$];  // job numbers in the order their records must appear
   int unsigned accept_q[$];  // job numbers in the order they must be loaded
   logic [TAG_W-1:0] cancel_q[$];
@@ -123,12 +130,15 @@ module tb_ldg_job_engine;
   // APB4 BFM
   // ---------------------------------------------------------------------------
 
+  // The tasks and the scripted accesses of the datapath stand-in take turns on these
+  /* verilator lint_off MULTIDRIVEN */
   logic apb_psel;
   logic apb_penable;
   logic apb_pwrite;
   logic [APB_ADDR_W-1:0] apb_paddr;
   logic [31:0] apb_pwdata;
   logic [3:0] apb_pstrb;
+  /* verilator lint_on MULTIDRIVEN */
 
   always_comb begin
     apb_req         = '0;
@@ -378,7 +388,7 @@ module tb_ldg_job_engine;
       return expected;
     end
     expected.status = info.aborted ? 8'd3 : 8'd0;
-    expected.re_count =
+    expected.re_count = info.aborted ? info.abort_re_count :
         re_count_of(info.desc.symbols, info.desc.bundle_size, info.desc.bundle_count);
     expected.input_saturations = info.input_saturations;
     expected.output_saturations = info.output_saturations;
@@ -421,7 +431,9 @@ module tb_ldg_job_engine;
     number = record_order_q.pop_front();
     info = jobs[number];
     expected = expected_record(info);
-    if (info.code == ERR_NONE) begin
+    if (info.aborted) begin
+      aborted_unrecorded--;
+    end else if (info.code == ERR_NONE) begin
       elapsed = longint'(info.done_cycle) - longint'(info.start_cycle);
       check(
           longint'(seen.cycles) + longint'(CycleSlack) >= elapsed &&
@@ -458,6 +470,46 @@ module tb_ldg_job_engine;
   pending_done_t done_q[$];
   sof_event_t sof_q[$];
   bit done_hold;
+
+  // Abort model: the write as the engine samples it, the slots it must mark, and the units'
+  // idle report, which stays low until every aborted job's done has been given and a random
+  // drain time has passed
+  bit model_aborting;
+  bit abort_check_due;
+  logic [NUM_SLOTS-1:0] abort_expect;
+  int unsigned aborts_done;
+  longint unsigned idle_until;
+  bit idle_hold;
+  bit prev_idle;
+  bit prev_bus_open;
+  bit rd_open_m;
+  bit wr_open_m;
+  longint unsigned abort_fall_cycle;
+  longint unsigned first_ar_cycle;
+
+  // Scripted APB accesses placed exactly against other events: an abort write whose access
+  // phase meets a done, or a read of IRQ_STATUS in the first cycle after ABORT_DONE, started in
+  // the cycle the units report idle
+  typedef enum int {
+    SCRIPT_ABORT_WITH_DONE,
+    SCRIPT_RELEASE_IDLE
+  } script_e;
+  script_e script_kind;
+  int script_step;
+  logic [31:0] script_read;
+
+  function automatic bit done_due(int unsigned number);
+    if (jobs[number].aborted) return cycle >= jobs[number].abort_due;
+    return jobs[number].start_cycle != 0 &&
+        cycle >= jobs[number].start_cycle + longint'(jobs[number].delay);
+  endfunction
+
+  function automatic bit aborted_done_owed();
+    foreach (done_q[i]) begin
+      if (jobs[done_q[i].number].aborted) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
   logic [NUM_SLOTS-1:0] slot_valid_q;
 
   // Beats of one stream come in job order, so each stream keeps its last scheduled cycle
@@ -533,6 +585,11 @@ module tb_ldg_job_engine;
       done         <= '0;
       sof_valid    <= '0;
       sof_tag      <= '0;
+      abort_idle   <= 1'b1;
+      model_aborting = 1'b0;
+      abort_check_due = 1'b0;
+      rd_open_m = 1'b0;
+      wr_open_m = 1'b0;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         ingress_stats[slot] <= '0;
         output_stats[slot]  <= '0;
@@ -610,29 +667,7 @@ module tb_ldg_job_engine;
         sof_q = later;
       end
 
-      // Last output beat, in job order
-      done_valid <= 1'b0;
-      if (done_q.size() != 0 && !done_hold && jobs[done_q[0].number].start_cycle != 0 &&
-          cycle >= jobs[done_q[0].number].start_cycle + longint'(jobs[done_q[0].number].delay)) begin
-        pending_done_t head;
-        head = done_q.pop_front();
-        done_valid <= 1'b1;
-        done.slot <= SLOT_W'(head.slot);
-        done.aborted <= jobs[head.number].aborted;
-        done.re_count <= re_count_of(
-            jobs[head.number].desc.symbols,
-            jobs[head.number].desc.bundle_size,
-            jobs[head.number].desc.bundle_count
-        );
-        jobs[head.number].done_cycle = cycle;
-        check(done_ready, "done not ready");
-      end
-    end
-  end
-
-  // Tag monitors
-  always @(posedge clk) begin
-    if (rst_n) begin
+      // Tag pulses
       if (cancel_valid) begin
         if (cancel_q.size() == 0) begin
           check(1'b0, $sformatf("unexpected cancel of tag %0d", cancel_tag));
@@ -652,6 +687,125 @@ module tb_ldg_job_engine;
                 "uncancel of tag %0d, expected %0d", uncancel_tag, tag));
         end
       end
+
+      // Abort
+      begin
+        bit write_abort;
+        write_abort = apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready &&
+            apb_req.paddr == REG_CTRL && apb_req.pstrb[0] && apb_req.pwdata[CTRL_ABORT];
+        if (abort_check_due) begin
+          check(abort.active && abort.slots == abort_expect, $sformatf(
+                "abort broadcast active %0d slots %b, expected slots %b",
+                abort.active,
+                abort.slots,
+                abort_expect
+                ));
+          abort_check_due = 1'b0;
+        end
+        if (model_aborting && !abort.active) begin
+          // ABORT_DONE was raised in the previous cycle
+          check(prev_idle, "ABORT_DONE while the units reported aborted state");
+          check(!prev_bus_open, "ABORT_DONE with an AXI4 burst open");
+          check(aborted_unrecorded == 0, $sformatf(
+                "ABORT_DONE with %0d aborted jobs unrecorded", aborted_unrecorded));
+          model_aborting = 1'b0;
+          aborts_done++;
+          abort_fall_cycle = cycle;
+        end else begin
+          check(abort.active == model_aborting, $sformatf(
+                "abort broadcast active %0d, expected %0d", abort.active, model_aborting));
+        end
+        check(abort.slots == '0 || abort.active, "aborted slots outside an abort");
+        if (!model_aborting) begin
+          check(abort.slots == '0 || !abort.active, "aborted slots after ABORT_DONE");
+        end
+
+        if (write_abort && !model_aborting) begin
+          model_aborting = 1'b1;
+          abort_check_due = 1'b1;
+          abort_expect = '0;
+          for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+            if (job[slot].valid && !(done_valid && done.slot == SLOT_W'(slot))) begin
+              abort_expect[slot] = 1'b1;
+            end
+          end
+          foreach (done_q[i]) begin
+            int unsigned number;
+            number = done_q[i].number;
+            if (abort_expect[done_q[i].slot]) begin
+              jobs[number].aborted = 1'b1;
+              jobs[number].abort_re_count = re_count_of(
+                jobs[number].desc.symbols,
+                jobs[number].desc.bundle_size,
+                jobs[number].desc.bundle_count
+              );
+              if (chance(20)) begin
+                jobs[number].abort_re_count = 0;
+              end else begin
+                jobs[number].abort_re_count = $urandom_range(0, jobs[number].abort_re_count);
+              end
+              jobs[number].abort_due = cycle + longint'($urandom_range(2, 60));
+              cancel_q.push_back(jobs[number].index[7:0]);
+              aborted_unrecorded++;
+            end
+          end
+          idle_until = abort_expect == '0 ? cycle : cycle + longint'($urandom_range(0, 40));
+        end
+      end
+
+      // Burst open on the AXI4 port and the idle report, as the engine sees them this cycle
+      prev_idle = abort_idle;
+      prev_bus_open = axi_req.ar_valid || rd_open_m || axi_req.aw_valid || axi_req.w_valid ||
+          wr_open_m;
+      if (axi_req.ar_valid && axi_rsp.ar_ready) rd_open_m = 1'b1;
+      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r_last) rd_open_m = 1'b0;
+      if (axi_req.aw_valid && axi_rsp.aw_ready) wr_open_m = 1'b1;
+      if (axi_rsp.b_valid && axi_req.b_ready) wr_open_m = 1'b0;
+
+      // Last output beat, in job order, or the aborted done after the job's drain
+      done_valid <= 1'b0;
+      if (done_q.size() != 0 && ((!done_hold && done_due(
+              done_q[0].number
+          )) || (script_step == 2 && script_kind == SCRIPT_ABORT_WITH_DONE))) begin
+        pending_done_t head;
+        head = done_q.pop_front();
+        done_valid <= 1'b1;
+        done.slot <= SLOT_W'(head.slot);
+        done.aborted <= jobs[head.number].aborted;
+        done.re_count <= jobs[head.number].aborted ? jobs[head.number].abort_re_count : re_count_of(
+            jobs[head.number].desc.symbols,
+            jobs[head.number].desc.bundle_size,
+            jobs[head.number].desc.bundle_count
+        );
+        jobs[head.number].done_cycle = cycle;
+        check(done_ready, "done not ready");
+      end
+      case (script_step)
+        1: begin
+          apb_psel    <= 1'b1;
+          apb_penable <= 1'b0;
+          apb_pwrite  <= script_kind == SCRIPT_ABORT_WITH_DONE;
+          apb_paddr   <= script_kind == SCRIPT_ABORT_WITH_DONE ? REG_CTRL : REG_IRQ_STATUS;
+          apb_pwdata  <= 32'h3;
+          apb_pstrb   <= script_kind == SCRIPT_ABORT_WITH_DONE ? 4'hF : 4'h0;
+          if (script_kind == SCRIPT_RELEASE_IDLE) idle_hold = 1'b0;
+          script_step = 2;
+        end
+        2: begin
+          apb_penable <= 1'b1;
+          script_step = 3;
+        end
+        3: begin
+          check(apb_rsp.pready && !apb_rsp.pslverr, "scripted APB access not completed");
+          script_read = apb_rsp.prdata;
+          apb_psel    <= 1'b0;
+          apb_penable <= 1'b0;
+          script_step = 0;
+        end
+        default: ;
+      endcase
+      if (axi_req.ar_valid && first_ar_cycle == 0) first_ar_cycle = cycle;
+      abort_idle <= !idle_hold && !(model_aborting && (aborted_done_owed() || cycle < idle_until));
     end
   end
 
@@ -801,6 +955,12 @@ module tb_ldg_job_engine;
     write_error_next = 1'b0;
     b_hold = 1'b0;
     done_hold = 1'b0;
+    idle_hold = 1'b0;
+    aborted_unrecorded = 0;
+    aborts_done = 0;
+    script_step = 0;
+    first_ar_cycle = 0;
+    abort_fall_cycle = 0;
     bit_order_shadow = canonical_table();
     rst_n <= 1'b1;
     @(posedge clk);
@@ -1309,16 +1469,31 @@ module tb_ldg_job_engine;
     wait_records(2);
   endtask
 
-  // Abort: the fetch in flight completes and is dropped, jobs in flight get ABORTED records
+  // Abort tests. The model above marks the jobs in flight at the abort write as aborted, gives
+  // their dones with a random RE count after a random drain and checks the broadcast and the
+  // moment of ABORT_DONE.
+
+  task automatic wait_abort_done(int unsigned count, int unsigned limit = 20000);
+    int unsigned waited;
+    waited = 0;
+    while (aborts_done == count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(aborts_done == count + 1, "abort did not complete");
+  endtask
+
+  task automatic abort_write(logic [31:0] value);
+    apb_write(REG_CTRL, value);
+  endtask
+
+  // The fetch in flight completes and is dropped, and the job in flight is aborted
   task automatic test_abort();
     logic [31:0] rdata;
-    int unsigned number;
     reset_block();
     setup_rings(8, 8);
     done_hold = 1'b1;
-    number = post(random_desc(), ERR_NONE);
-    jobs[number].aborted = 1'b1;
-    cancel_q.push_back(jobs[number].index[7:0]);
+    void'(post(random_desc(), ERR_NONE));
     void'(post(random_desc(), ERR_NONE));
     ready_percent = 10;
     publish();
@@ -1326,7 +1501,7 @@ module tb_ldg_job_engine;
     while (!rd_active) @(posedge clk);
 
     // Abort while the second descriptor is being read
-    apb_write(REG_CTRL, 32'h3);
+    abort_write(32'h3);
     apb_read(REG_STATUS, rdata);
     check(rdata[STATUS_ABORTING], "ABORTING after the abort write");
     ready_percent = 70;
@@ -1343,6 +1518,235 @@ module tb_ldg_job_engine;
     wait_records(2);
     expect_reg(REG_DESC_CONS, 2, "DESC_CONS after the refetch");
     check(reads_seen == 3, $sformatf("%0d descriptor reads, expected 3", reads_seen));
+  endtask
+
+  // Abort with nothing in flight waits for the units, and a second write is ignored
+  task automatic test_abort_idle_twice();
+    logic [31:0] rdata;
+    reset_block();
+    setup_rings(8, 8);
+    idle_hold = 1'b1;
+    abort_write(32'h2);
+    repeat (40) @(posedge clk);
+    expect_reg(REG_STATUS, 32'h4, "ABORTING while the units are not idle");
+    expect_reg(REG_IRQ_STATUS, 32'h0, "ABORT_DONE while the units are not idle");
+    abort_write(32'h2);
+    idle_hold = 1'b0;
+    wait_abort_done(0);
+    expect_reg(REG_IRQ_STATUS, 32'h4, "ABORT_DONE after the idle abort");
+    expect_reg(REG_STATUS, 32'h0, "STATUS after the idle abort");
+    apb_write(REG_IRQ_STATUS, 32'h4);
+    repeat (50) @(posedge clk);
+    apb_read(REG_IRQ_STATUS, rdata);
+    check(rdata == 0 && aborts_done == 1, "second ABORT_DONE from an ignored abort write");
+    check(records_seen == 0, "record written by an idle abort");
+    check(!irq || rdata[IRQ_ABORT_DONE], "interrupt without a cause");
+  endtask
+
+  // Two jobs in flight, a second abort write during the abort, then a job that runs normally
+  task automatic test_abort_two_jobs();
+    reset_block();
+    setup_rings(8, 8);
+    done_hold = 1'b1;
+    void'(post(random_desc(), ERR_NONE));
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    while (!(job[0].valid && job[1].valid)) @(posedge clk);
+    repeat ($urandom_range(0, 30)) @(posedge clk);
+    idle_hold = 1'b1;
+    abort_write(32'h3);
+    check(jobs[0].aborted && jobs[1].aborted, "both jobs in flight aborted");
+    abort_write(32'h3);
+    done_hold = 1'b0;
+    wait_records(2);
+    repeat (20) @(posedge clk);
+    expect_reg(REG_STATUS, 32'h4, "ABORTING until the units are idle");
+    idle_hold = 1'b0;
+    wait_abort_done(0);
+    expect_reg(REG_JOBS_DONE, 2, "JOBS_DONE after two aborted jobs");
+    expect_reg(REG_IRQ_STATUS, 32'h5, "JOB_DONE and ABORT_DONE");
+    consume_records();
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    wait_records(3);
+    expect_reg(REG_STATUS, 32'h0, "STATUS after the job that followed the abort");
+    check(aborts_done == 1, "one ABORT_DONE for two abort writes");
+  endtask
+
+  // A record write in progress completes and is counted, and the job behind it is aborted
+  task automatic test_abort_record_write();
+    reset_block();
+    setup_rings(8, 8);
+    void'(post(random_desc(), ERR_NONE));
+    void'(post(random_desc(), ERR_NONE));
+    jobs[1].delay = 2000;
+    ready_percent = 20;
+    publish();
+    while (!(wr_active && wr_beat >= 2)) @(posedge clk);
+    check(job[1].valid, "second job in flight during the record write");
+    b_hold = 1'b1;
+    abort_write(32'h3);
+    check(!jobs[0].aborted && jobs[1].aborted, "only the job in flight aborted");
+    repeat (200) @(posedge clk);
+    check(aborts_done == 0, "ABORT_DONE with a record response outstanding");
+    b_hold = 1'b0;
+    ready_percent = 70;
+    wait_records(2);
+    wait_abort_done(0);
+    expect_reg(REG_JOBS_DONE, 2, "JOBS_DONE with the record completed during the abort");
+    expect_reg(REG_CPL_PROD, 2, "CPL_PROD after the abort");
+  endtask
+
+  // A rejected descriptor's record waits for the aborted job's record, and the ring stays halted
+  task automatic test_abort_rejected();
+    desc_t desc;
+    reset_block();
+    setup_rings(8, 8);
+    done_hold = 1'b1;
+    void'(post(random_desc(), ERR_NONE));
+    desc = random_desc();
+    desc.layers = 8'd0;
+    void'(post(desc, ERR_LAYERS));
+    publish();
+    while (reads_seen < 2) @(posedge clk);
+    repeat (30) @(posedge clk);
+    expect_reg(REG_STATUS, 32'h3, "BUSY and HALTED with the error record pending");
+    abort_write(32'h3);
+    check(jobs[0].aborted, "job in flight aborted");
+    done_hold = 1'b0;
+    wait_records(2);
+    wait_abort_done(0);
+    expect_reg(REG_STATUS, 32'h2, "HALTED after an abort with an error record");
+    expect_reg(REG_ERROR_INFO, {16'd1, 8'd0, 8'(ERR_LAYERS)}, "ERROR_INFO of the rejection");
+    expect_reg(REG_DESC_CONS, 1, "DESC_CONS at the rejected descriptor");
+  endtask
+
+  // Read error on a descriptor fetched during the abort: error, halt, no record
+  task automatic test_abort_read_error();
+    logic [31:0] rdata;
+    reset_block();
+    setup_rings(8, 8);
+    done_hold = 1'b1;
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    while (!job[0].valid) @(posedge clk);
+    read_error_beat = 3;
+    ready_percent   = 5;
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    while (!rd_active) @(posedge clk);
+    abort_write(32'h3);
+    ready_percent = 70;
+    done_hold = 1'b0;
+    wait_records(1);
+    wait_abort_done(0);
+    repeat (20) @(posedge clk);
+    check(records_seen == 1, "record written for a descriptor read during the abort");
+    expect_reg(REG_STATUS, 32'h2, "HALTED after a read error during the abort");
+    expect_reg(REG_ERROR_INFO, {16'd1, 8'd0, 8'(ERR_AXI_READ)}, "ERROR_INFO of the read error");
+    expect_reg(REG_DESC_CONS, 1, "DESC_CONS after the dropped descriptor");
+    apb_read(REG_IRQ_STATUS, rdata);
+    check(rdata == 32'h7, $sformatf("IRQ_STATUS 0x%0h after the read error", rdata));
+
+    // The same descriptor is read again after RESTART
+    apb_write(REG_IRQ_STATUS, 32'h7);
+    apb_write(REG_CTRL, 32'h5);
+    wait_records(2);
+    expect_reg(REG_STATUS, 32'h0, "STATUS after the refetch");
+  endtask
+
+  // Ring halted by a record write error, then an abort of the job in flight
+  task automatic test_abort_halted();
+    reset_block();
+    setup_rings(8, 8);
+    void'(post(random_desc(), ERR_NONE));
+    void'(post(random_desc(), ERR_NONE));
+    jobs[1].delay = 3000;
+    write_error_next = 1'b1;
+    publish();
+    wait_records(1);
+    repeat (5) @(posedge clk);
+    expect_reg(REG_STATUS, 32'h3, "HALTED by the write error with a job in flight");
+    abort_write(32'h3);
+    check(jobs[1].aborted, "job in flight aborted with the ring halted");
+    wait_records(2);
+    wait_abort_done(0);
+    expect_reg(REG_STATUS, 32'h2, "HALTED stays after the abort");
+    expect_reg(REG_ERROR_INFO, {16'd0, 8'd0, 8'(ERR_AXI_WRITE)}, "ERROR_INFO of the write error");
+  endtask
+
+  // A done taken in the cycle of the abort write completes its job with status 0
+  task automatic test_abort_done_same_cycle();
+    reset_block();
+    setup_rings(8, 8);
+    done_hold = 1'b1;
+    void'(post(random_desc(), ERR_NONE));
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    while (!(job[0].valid && job[1].valid && jobs[0].start_cycle != 0)) @(posedge clk);
+    repeat (5) @(posedge clk);
+    script_kind = SCRIPT_ABORT_WITH_DONE;
+    script_step = 1;
+    while (script_step != 0) @(posedge clk);
+    @(posedge clk);
+    check(!jobs[0].aborted && jobs[1].aborted, "done in the abort cycle completes its job");
+    done_hold = 1'b0;
+    wait_records(2);
+    wait_abort_done(0);
+    expect_reg(REG_DESC_CONS, 2, "DESC_CONS after the abort");
+  endtask
+
+  // ABORT_DONE in the cycle the units turn idle, an APB read and a new fetch right after it
+  task automatic test_abort_first_cycle();
+    reset_block();
+    setup_rings(8, 8);
+    done_hold = 1'b1;
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    while (!job[0].valid) @(posedge clk);
+    idle_hold = 1'b1;
+    abort_write(32'h3);
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    done_hold = 1'b0;
+    wait_records(1);
+    repeat (80) @(posedge clk);
+    check(reads_seen == 1 && aborts_done == 0, "fetch or ABORT_DONE while the units are busy");
+    first_ar_cycle = 0;
+    script_kind = SCRIPT_RELEASE_IDLE;
+    script_step = 1;
+    while (script_step != 0) @(posedge clk);
+    check(aborts_done == 1, "ABORT_DONE not raised when the units turned idle");
+    check(script_read == 32'h5, $sformatf(
+          "IRQ_STATUS 0x%0h in the first cycle after ABORT_DONE", script_read));
+    repeat (3) @(posedge clk);
+    check(first_ar_cycle != 0 && first_ar_cycle <= abort_fall_cycle + 2, $sformatf(
+          "first fetch after ABORT_DONE at cycle %0d, ABORTING fell at %0d",
+          first_ar_cycle,
+          abort_fall_cycle
+          ));
+    wait_records(2);
+  endtask
+
+  // Reset during an abort: no record of the aborted jobs, then a normal job
+  task automatic test_abort_reset();
+    reset_block();
+    setup_rings(8, 8);
+    done_hold = 1'b1;
+    void'(post(random_desc(), ERR_NONE));
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    while (!(job[0].valid && job[1].valid)) @(posedge clk);
+    idle_hold = 1'b1;
+    abort_write(32'h3);
+    repeat (10) @(posedge clk);
+    reset_block(3);
+    repeat (100) @(posedge clk);
+    check(records_seen == 0, "record written after a reset during an abort");
+    expect_reg(REG_STATUS, 0, "STATUS after a reset during an abort");
+    expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS after a reset during an abort");
+    check(!abort.active && abort.slots == '0, "abort broadcast after reset");
+    test_jobs_after_reset();
   endtask
 
   // Reset in the middle of a record write, with the memory reset too, then a full job
@@ -1396,6 +1800,8 @@ module tb_ldg_job_engine;
     test_jobs(24, 64, 64, 12);
     $display("engine: ring wrap");
     test_jobs(11, 3, 3, 2);
+    $display("engine: every job tag");
+    test_jobs(260, 300, 300, 20);
     $display("engine: third job waits for the first record");
     test_third_waits();
     $display("engine: descriptor checks");
@@ -1410,8 +1816,26 @@ module tb_ldg_job_engine;
     test_w1c_set_wins();
     $display("engine: bit-order snapshot");
     test_bit_order_snapshot();
-    $display("engine: abort");
+    $display("engine: abort during a descriptor fetch");
     test_abort();
+    $display("engine: abort idle, written twice");
+    test_abort_idle_twice();
+    $display("engine: abort of two jobs");
+    test_abort_two_jobs();
+    $display("engine: abort during a record write");
+    test_abort_record_write();
+    $display("engine: abort with a rejected descriptor's record pending");
+    test_abort_rejected();
+    $display("engine: abort with a read error");
+    test_abort_read_error();
+    $display("engine: abort with the ring halted");
+    test_abort_halted();
+    $display("engine: done in the abort cycle");
+    test_abort_done_same_cycle();
+    $display("engine: first cycle after ABORT_DONE");
+    test_abort_first_cycle();
+    $display("engine: reset during an abort");
+    test_abort_reset();
     $display("engine: reset in mid-traffic");
     test_reset_mid_traffic();
 
