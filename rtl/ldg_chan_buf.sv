@@ -3,7 +3,9 @@
 // normalization shift from the bundle's largest magnitude. Fills read one row per cycle in
 // request order and normalize the columns on the way out. Lanes write the layer table back,
 // which makes the bundle READY, and a closed bundle is released once its fills have been
-// sent. Fills have the port first, then layer-table writes, then column writes.
+// sent. Fills have the port first, then layer-table writes, then column writes. On an abort
+// we drop everything of the aborted slots that reaches or sits in the buffer, and free their
+// bundles once the lanes and the dispatcher hold nothing of them.
 module ldg_chan_buf
   import ldg_pkg::*;
 #(
@@ -13,6 +15,8 @@ module ldg_chan_buf
     input logic rst_ni,
 
     input job_slots_t job_i,
+    input abort_t     abort_i,
+    input logic       abort_lanes_idle_i,
 
     input  column_write_t col_i,
     input  logic          col_valid_i,
@@ -37,7 +41,9 @@ module ldg_chan_buf
     input bundle_event_t close_i,
     input logic          close_valid_i,
 
-    output logic [15:0] zero_columns_o[NUM_SLOTS]
+    output logic [15:0] zero_columns_o[NUM_SLOTS],
+
+    output logic abort_idle_o
 );
 
   localparam int unsigned NB = CFG.num_bundles;
@@ -59,36 +65,40 @@ module ldg_chan_buf
   end
 
   // Bundle state
-  logic                         start;
-  logic          [    IdxW-1:0] start_bundle;
-  logic                         finish_q;
-  logic          [    IdxW-1:0] finish_bundle_q;
-  logic          [  SLOT_W-1:0] finish_slot_q;
-  logic signed   [NSHIFT_W-1:0] finish_shift;
-  logic                         table_done;
-  logic          [    IdxW-1:0] table_bundle;
-  logic                         fill_start;
-  logic          [    IdxW-1:0] fill_start_bundle;
-  logic                         fill_end;
-  logic          [    IdxW-1:0] fill_end_bundle;
-  logic          [      NB-1:0] bundle_free;
-  logic          [      NB-1:0] bundle_filling;
-  logic          [      NB-1:0] bundle_written;
-  logic          [      NB-1:0] bundle_ready;
-  logic          [  SLOT_W-1:0] bundle_slot       [NB];
-  exp_t                         bundle_exp        [NB];
-  logic signed   [NSHIFT_W-1:0] bundle_shift      [NB];
+  logic                          start;
+  logic          [     IdxW-1:0] start_bundle;
+  logic                          finish_q;
+  logic          [     IdxW-1:0] finish_bundle_q;
+  logic          [   SLOT_W-1:0] finish_slot_q;
+  logic signed   [ NSHIFT_W-1:0] finish_shift;
+  logic                          table_done;
+  logic          [     IdxW-1:0] table_bundle;
+  logic                          fill_start;
+  logic          [     IdxW-1:0] fill_start_bundle;
+  logic                          fill_end;
+  logic          [     IdxW-1:0] fill_end_bundle;
+  logic          [       NB-1:0] bundle_free;
+  logic          [       NB-1:0] bundle_filling;
+  logic          [       NB-1:0] bundle_written;
+  logic          [       NB-1:0] bundle_ready;
+  logic          [   SLOT_W-1:0] bundle_slot       [NB];
+  exp_t                          bundle_exp        [NB];
+  logic signed   [ NSHIFT_W-1:0] bundle_shift      [NB];
+  logic          [NUM_SLOTS-1:0] slot_busy;
+  logic          [NUM_SLOTS-1:0] release_slots;
+  logic                          close_keep;
 
   // Column register
-  column_write_t                wcol_q;
-  logic                         wcol_valid_q;
-  logic          [    IdxW-1:0] wcol_bundle;
-  logic                         wcol_first;
-  logic                         wcol_target_ok;
-  logic                         wcol_room;
-  logic                         wcol_go;
-  logic          [    MagW-1:0] wcol_mag;
-  logic          [    MagW-1:0] mag_q;
+  column_write_t                 wcol_q;
+  logic                          wcol_valid_q;
+  logic                          wcol_drop;
+  logic          [     IdxW-1:0] wcol_bundle;
+  logic                          wcol_first;
+  logic                          wcol_target_ok;
+  logic                          wcol_room;
+  logic                          wcol_go;
+  logic          [     MagW-1:0] wcol_mag;
+  logic          [     MagW-1:0] mag_q;
 
   ldg_chan_state #(
       .CFG(CFG)
@@ -109,16 +119,18 @@ module ldg_chan_buf
       .fill_start_slot_i  (fill_req_i.slot),
       .fill_end_i         (fill_end),
       .fill_end_bundle_i  (fill_end_bundle),
-      .close_i            (close_valid_i),
+      .close_i            (close_keep),
       .close_bundle_i     (close_i.bundle[IdxW-1:0]),
       .close_slot_i       (close_i.slot),
+      .release_slots_i    (release_slots),
       .free_o             (bundle_free),
       .filling_o          (bundle_filling),
       .written_o          (bundle_written),
       .ready_o            (bundle_ready),
       .slot_o             (bundle_slot),
       .exp_o              (bundle_exp),
-      .shift_o            (bundle_shift)
+      .shift_o            (bundle_shift),
+      .slot_busy_o        (slot_busy)
   );
 
   // Inputs are refused in reset and in the first cycle after it
@@ -153,13 +165,17 @@ module ldg_chan_buf
   logic [LAYER_W-1:0] cur_column_q;
   logic cur_table_q;
   logic fill_accept;
+  logic fill_keep;
+  logic cur_free;
   logic read_go;
   logic read_last;
   logic [AddrW-1:0] read_addr;
 
-  assign fill_req_ready_o = open_q && !next_valid_q;
+  // A request of an aborted slot is taken and dropped
+  assign fill_req_ready_o = open_q && (!next_valid_q || abort_i.slots[fill_req_i.slot]);
   assign fill_accept = fill_req_valid_i && fill_req_ready_o;
-  assign fill_start = fill_accept;
+  assign fill_keep = fill_accept && !abort_i.slots[fill_req_i.slot];
+  assign fill_start = fill_keep;
   assign fill_start_bundle = fill_req_i.bundle[IdxW-1:0];
 
   always_comb begin
@@ -171,7 +187,9 @@ module ldg_chan_buf
     fill_new.norm_shift = bundle_shift[fill_start_bundle];
   end
 
-  assign read_go   = cur_valid_q;
+  // A fill of an aborted slot stops before its next row
+  assign read_go   = cur_valid_q && !abort_i.slots[cur_q.req.slot];
+  assign cur_free  = !read_go || read_last;
   assign read_last = cur_table_q || (cur_column_q == cur_q.last_column && !cur_q.req.with_table);
   assign read_addr = cur_q.base + AddrW'(cur_table_q ? ROW_W'(TABLE_ROW) : ROW_W'(cur_column_q));
 
@@ -182,14 +200,14 @@ module ldg_chan_buf
       cur_column_q <= '0;
       cur_table_q  <= 1'b0;
     end else begin
-      if (!cur_valid_q || read_last) begin
+      if (cur_free) begin
         cur_column_q <= '0;
         cur_table_q  <= 1'b0;
         if (next_valid_q) begin
           cur_valid_q  <= 1'b1;
-          next_valid_q <= fill_accept;
+          next_valid_q <= fill_keep;
         end else begin
-          cur_valid_q <= fill_accept;
+          cur_valid_q <= fill_keep;
         end
       end else begin
         if (cur_column_q == cur_q.last_column) begin
@@ -197,20 +215,20 @@ module ldg_chan_buf
         end else begin
           cur_column_q <= cur_column_q + LAYER_W'(1);
         end
-        if (fill_accept) next_valid_q <= 1'b1;
+        if (fill_keep) next_valid_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!cur_valid_q || read_last) begin
+    if (cur_free) begin
       if (next_valid_q) begin
         cur_q <= next_q;
-        if (fill_accept) next_q <= fill_new;
-      end else if (fill_accept) begin
+        if (fill_keep) next_q <= fill_new;
+      end else if (fill_keep) begin
         cur_q <= fill_new;
       end
-    end else if (fill_accept) begin
+    end else if (fill_keep) begin
       next_q <= fill_new;
     end
   end
@@ -221,6 +239,7 @@ module ldg_chan_buf
 
   table_write_t tw_q;
   logic tw_valid_q;
+  logic tw_drop;
   logic tw_go;
   logic [LaneIdxW-1:0] rr_q;
   logic [NL-1:0] tw_grant;
@@ -247,7 +266,9 @@ module ldg_chan_buf
     assign table_wr_ready_o[l] = open_q && !tw_valid_q && tw_grant[l];
   end
 
-  assign tw_go = tw_valid_q && !read_go;
+  // The row of an aborted slot is discarded, never written
+  assign tw_drop = tw_valid_q && abort_i.slots[tw_q.slot];
+  assign tw_go = tw_valid_q && !tw_drop && !read_go;
   assign table_done = tw_go;
   assign table_bundle = tw_q.bundle[IdxW-1:0];
 
@@ -256,7 +277,7 @@ module ldg_chan_buf
       tw_valid_q <= 1'b0;
       rr_q <= '0;
     end else begin
-      if (tw_go) tw_valid_q <= 1'b0;
+      if (tw_go || tw_drop) tw_valid_q <= 1'b0;
       if (open_q && !tw_valid_q && tw_any) begin
         tw_valid_q <= 1'b1;
         rr_q <= (32'(tw_grant_lane) == NL - 1) ? '0 : tw_grant_lane + LaneIdxW'(1);
@@ -284,6 +305,8 @@ module ldg_chan_buf
   logic [WrittenPtrW-1:0] written_rd_q;
   logic [WrittenPtrW-1:0] written_wr_q;
   logic [WrittenPtrW:0] written_count_q;
+  logic written_push;
+  logic written_head_drop;
   logic written_pop;
 
   assign col_ready_o = open_q && !wcol_valid_q;
@@ -291,7 +314,9 @@ module ldg_chan_buf
   assign wcol_first = wcol_q.column == '0;
   assign wcol_target_ok = !wcol_first || bundle_free[wcol_bundle];
   assign wcol_room = !wcol_q.last_of_bundle || 32'(written_count_q) + 32'(finish_q) < WrittenDepth;
-  assign wcol_go = wcol_valid_q && wcol_target_ok && wcol_room && !read_go && !tw_go;
+  // A column of an aborted slot is discarded, and its bundle is left FILLING until released
+  assign wcol_drop = wcol_valid_q && abort_i.slots[wcol_q.slot];
+  assign wcol_go = wcol_valid_q && !wcol_drop && wcol_target_ok && wcol_room && !read_go && !tw_go;
   assign start = wcol_go && wcol_first;
   assign start_bundle = wcol_bundle;
 
@@ -332,6 +357,7 @@ module ldg_chan_buf
     end else begin
       finish_q <= 1'b0;
       if (col_valid_i && col_ready_o) wcol_valid_q <= 1'b1;
+      if (wcol_drop) wcol_valid_q <= 1'b0;
       if (wcol_go) begin
         wcol_valid_q <= 1'b0;
         mag_q <= (wcol_first ? '0 : mag_q) | wcol_mag;
@@ -348,8 +374,11 @@ module ldg_chan_buf
     if (col_valid_i && col_ready_o) wcol_q <= col_i;
   end
 
-  assign written_pop = written_valid_o && written_ready_i;
-  assign written_valid_o = written_count_q != '0;
+  // Events of aborted slots are not queued, and a queued one leaves without being offered
+  assign written_push = finish_q && !abort_i.slots[finish_slot_q];
+  assign written_head_drop = written_count_q != '0 && abort_i.slots[written_o.slot];
+  assign written_pop = (written_valid_o && written_ready_i) || written_head_drop;
+  assign written_valid_o = written_count_q != '0 && !written_head_drop;
   assign written_o = written_fifo_q[written_rd_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -358,15 +387,15 @@ module ldg_chan_buf
       written_wr_q <= '0;
       written_count_q <= '0;
     end else begin
-      if (finish_q) written_wr_q <= written_wr_q + WrittenPtrW'(1);
+      if (written_push) written_wr_q <= written_wr_q + WrittenPtrW'(1);
       if (written_pop) written_rd_q <= written_rd_q + WrittenPtrW'(1);
-      if (finish_q && !written_pop) written_count_q <= written_count_q + 1'b1;
-      if (written_pop && !finish_q) written_count_q <= written_count_q - 1'b1;
+      if (written_push && !written_pop) written_count_q <= written_count_q + 1'b1;
+      if (written_pop && !written_push) written_count_q <= written_count_q - 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (finish_q) begin
+    if (written_push) begin
       written_fifo_q[written_wr_q].bundle <= bundle_number(finish_bundle_q);
       written_fifo_q[written_wr_q].slot   <= finish_slot_q;
     end
@@ -473,7 +502,7 @@ module ldg_chan_buf
     end
   end
 
-  assign fill_end = read_valid_q && read_q.last;
+  assign fill_end = read_valid_q && read_q.last && !abort_i.slots[read_q.req.slot];
   assign fill_end_bundle = read_q.req.bundle[IdxW-1:0];
 
   logic fill_valid_q;
@@ -510,7 +539,7 @@ module ldg_chan_buf
   end
 
   always_comb begin
-    fill_o.valid = fill_valid_q;
+    fill_o.valid = fill_valid_q && !abort_i.slots[fill_slot_q];
     fill_o.lane = fill_lane_q;
     fill_o.quarter = fill_quarter_q;
     fill_o.row = fill_row_q;
@@ -526,18 +555,22 @@ module ldg_chan_buf
   // READY event and zero-column counts
   // ---------------------------------------------------------------------------
 
+  logic ready_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_valid_o <= 1'b0;
+      ready_valid_q <= 1'b0;
       ready_o <= '0;
     end else begin
-      ready_valid_o <= tw_go;
+      ready_valid_q <= tw_go;
       if (tw_go) begin
         ready_o.bundle <= tw_q.bundle;
         ready_o.slot   <= tw_q.slot;
       end
     end
   end
+
+  assign ready_valid_o = ready_valid_q && !abort_i.slots[ready_o.slot];
 
   logic [15:0] zero_columns_q[NUM_SLOTS];
   logic [16:0] zero_sum[NUM_SLOTS];
@@ -565,6 +598,43 @@ module ldg_chan_buf
 
   assign zero_columns_o = zero_columns_q;
 
+  // ---------------------------------------------------------------------------
+  // Abort
+  // ---------------------------------------------------------------------------
+
+  // A close of an aborted slot is ignored, because its bundles are freed by the abort
+  assign close_keep = close_valid_i && !abort_i.slots[close_i.slot];
+
+  // Fills and writes of aborted slots still in the buffer. Fills stop within a cycle, and the
+  // rows already read leave the pipeline in two cycles without being driven onto the bus.
+  logic fill_aborted;
+  logic write_aborted;
+  logic [WrittenDepth-1:0] written_aborted;
+
+  assign fill_aborted = (cur_valid_q && abort_i.slots[cur_q.req.slot]) ||
+      (next_valid_q && abort_i.slots[next_q.req.slot]) ||
+      (read_valid_q && abort_i.slots[read_q.req.slot]) ||
+      (fill_valid_q && abort_i.slots[fill_slot_q]);
+  assign write_aborted = wcol_drop || tw_drop || (finish_q && abort_i.slots[finish_slot_q]) ||
+      (ready_valid_q && abort_i.slots[ready_o.slot]);
+
+  always_comb begin
+    for (int unsigned e = 0; e < WrittenDepth; e++) begin
+      logic [WrittenPtrW-1:0] offset;
+      offset = WrittenPtrW'(e) - written_rd_q;
+      written_aborted[e] = (WrittenPtrW + 1)'(offset) < written_count_q &&
+          abort_i.slots[written_fifo_q[e].slot];
+    end
+  end
+
+  // Bundles of aborted slots are freed once no fill or table write-back of them can still
+  // arrive from the lanes or the dispatcher and none is in progress here
+  assign release_slots = (abort_lanes_idle_i && !fill_aborted && !write_aborted) ?
+      abort_i.slots : '0;
+
+  assign abort_idle_o = (slot_busy & abort_i.slots) == '0 && !fill_aborted && !write_aborted &&
+      written_aborted == '0;
+
 `ifndef SYNTHESIS
   // Assertions
   // Checked one edge into reset, because a simulation that starts in reset with random state
@@ -578,20 +648,22 @@ module ldg_chan_buf
   ))
   else $error("ldg_chan_buf: unknown handshake input");
 
+  // An abort may withdraw anything offered on these handshakes, because every job in flight
+  // is aborted
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      col_valid_i && !col_ready_o |=> col_valid_i && $stable(
+      col_valid_i && !col_ready_o |=> abort_i.slots != '0 || col_valid_i && $stable(
       col_i
   ))
   else $error("ldg_chan_buf: column changed before it was taken");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_req_valid_i && !fill_req_ready_o |=> fill_req_valid_i && $stable(
+      fill_req_valid_i && !fill_req_ready_o |=> abort_i.slots != '0 || fill_req_valid_i && $stable(
       fill_req_i
   ))
   else $error("ldg_chan_buf: fill request changed before it was taken");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      written_valid_o && !written_ready_i |=> written_valid_o && $stable(
+      written_valid_o && !written_ready_i |=> abort_i.slots != '0 || written_valid_o && $stable(
       written_o
   ))
   else $error("ldg_chan_buf: written event changed before it was taken");
@@ -608,13 +680,15 @@ module ldg_chan_buf
     end
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        table_wait_q |-> table_wr_valid_i[l] && table_wr_i[l] == table_last_q)
+        table_wait_q |-> abort_i.slots[table_last_q.slot] ||
+        table_wr_valid_i[l] && table_wr_i[l] == table_last_q)
     else $error("ldg_chan_buf: layer table of lane %0d changed before it was taken", l);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      col_valid_i |-> 32'(col_i.bundle) < NB && job_i[col_i.slot].valid &&
-      col_i.column <= LAYER_W'(job_i[col_i.slot].layers - LAYER_CNT_W'(1)))
+      col_valid_i && !abort_i.slots[col_i.slot] |-> 32'(col_i.bundle) < NB &&
+      job_i[col_i.slot].valid && col_i.column <= LAYER_W'(job_i[col_i.slot].layers -
+      LAYER_CNT_W'(1)))
   else $error("ldg_chan_buf: column outside the buffer or its job");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -627,11 +701,12 @@ module ldg_chan_buf
   else $error("ldg_chan_buf: layer table for a bundle that is not WRITTEN for its slot");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_req_valid_i |-> 32'(fill_req_i.bundle) < NB && job_i[fill_req_i.slot].valid)
+      fill_req_valid_i && !abort_i.slots[fill_req_i.slot] |-> 32'(fill_req_i.bundle) < NB &&
+      job_i[fill_req_i.slot].valid)
   else $error("ldg_chan_buf: fill request outside the buffer or without a job");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_accept && fill_req_i.with_table |-> bundle_ready[fill_start_bundle])
+      fill_keep && fill_req_i.with_table |-> bundle_ready[fill_start_bundle])
   else $error("ldg_chan_buf: fill with the layer table of a bundle that is not READY");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -645,11 +720,95 @@ module ldg_chan_buf
   else $error("ldg_chan_buf: close of a bundle beyond the buffer");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      finish_q |-> written_count_q < (WrittenPtrW + 1)'(WrittenDepth) || written_pop)
+      written_push |-> written_count_q < (WrittenPtrW + 1)'(WrittenDepth) || written_pop)
   else $error("ldg_chan_buf: written queue overflow");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({read_go, tw_go, wcol_go}))
   else $error("ldg_chan_buf: two accesses to the SRAM port in one cycle");
+
+  // Abort
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(read_go && abort_i.slots[cur_q.req.slot]) && !(tw_go && abort_i.slots[tw_q.slot]) &&
+      !(wcol_go && abort_i.slots[wcol_q.slot]) && !(fill_start && abort_i.slots[fill_req_i.slot]))
+  else $error("ldg_chan_buf: SRAM access or fill for an aborted slot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(fill_o.valid && abort_i.slots[fill_o.slot]) &&
+      !(written_valid_o && abort_i.slots[written_o.slot]) &&
+      !(ready_valid_o && abort_i.slots[ready_o.slot]))
+  else $error("ldg_chan_buf: fill row or bundle event of an aborted slot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (slot_busy & abort_i.slots) != '0 || fill_aborted || write_aborted ||
+      written_aborted != '0 |-> !abort_idle_o)
+  else $error("ldg_chan_buf: idle reported while holding state of an aborted slot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_slots != '0 |-> abort_lanes_idle_i)
+  else $error("ldg_chan_buf: bundles freed while the lanes hold an aborted slot");
+
+  logic abort_active_q;
+  logic [NUM_SLOTS-1:0] abort_slots_q;
+  logic abort_idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_active_q <= 1'b0;
+      abort_slots_q  <= '0;
+      abort_idle_q   <= 1'b1;
+    end else begin
+      abort_active_q <= abort_i.active;
+      abort_slots_q  <= abort_i.slots;
+      abort_idle_q   <= abort_idle_o;
+    end
+  end
+
+  // At the end of an abort every bundle of the aborted slots is FREE
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_active_q && !abort_i.active |-> abort_idle_q && (slot_busy & abort_slots_q) == '0)
+  else $error("ldg_chan_buf: abort ended with a bundle of an aborted slot not FREE");
+
+  // Channel ownership. A job is known by its slot and by how many jobs have left that slot
+  // before it. Every row keeps the job that wrote it last, and a fill may read only rows of its
+  // own job.
+  logic [NUM_SLOTS-1:0] owner_valid_q;
+  logic [NUM_SLOTS-1:0][31:0] owner_generation_q;
+  logic [Depth-1:0] owner_written_q;
+  logic [SLOT_W-1:0] owner_slot_q[Depth];
+  logic [31:0] owner_row_generation_q[Depth];
+  logic [SLOT_W-1:0] owner_write_slot;
+
+  assign owner_write_slot = tw_go ? tw_q.slot : wcol_q.slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_valid_q <= '0;
+      owner_generation_q <= '0;
+      owner_written_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        owner_valid_q[s] <= job_i[s].valid;
+        if (owner_valid_q[s] && !job_i[s].valid) begin
+          owner_generation_q[s] <= owner_generation_q[s] + 1;
+        end
+      end
+      if (tw_go || wcol_go) begin
+        owner_written_q[ram_addr] <= 1'b1;
+        owner_slot_q[ram_addr] <= owner_write_slot;
+        owner_row_generation_q[ram_addr] <= owner_generation_q[owner_write_slot];
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_go |-> owner_written_q[read_addr] && owner_slot_q[read_addr] == cur_q.req.slot &&
+      owner_row_generation_q[read_addr] == owner_generation_q[cur_q.req.slot])
+  else
+    $error(
+        "ldg_chan_buf: fill of slot %0d reads row %0d, which another job wrote",
+        cur_q.req.slot,
+        read_addr
+    );
 `endif
 
 endmodule

@@ -1,7 +1,8 @@
 // State of every channel-buffer bundle: FREE, FILLING, WRITTEN, READY, with its job slot,
 // bundle exponent, normalization shift and fills still to send. A READY bundle whose last
-// visit is closed returns to FREE once none of its fills is pending. Every bundle has its
-// own registers and release logic, so the release never searches.
+// visit is closed returns to FREE once none of its fills is pending. Every bundle of an
+// aborted slot returns to FREE in one cycle when the buffer releases the slot. Every bundle
+// has its own registers and release logic, so the release never searches.
 module ldg_chan_state
   import ldg_pkg::*;
 #(
@@ -38,13 +39,19 @@ module ldg_chan_state
     input logic [  IdxW-1:0] close_bundle_i,
     input logic [SLOT_W-1:0] close_slot_i,
 
+    // Every bundle of these slots returns to FREE (abort)
+    input logic [NUM_SLOTS-1:0] release_slots_i,
+
     output logic        [NumBundles-1:0] free_o,
     output logic        [NumBundles-1:0] filling_o,
     output logic        [NumBundles-1:0] written_o,
     output logic        [NumBundles-1:0] ready_o,
     output logic        [    SLOT_W-1:0] slot_o   [NumBundles],
     output exp_t                         exp_o    [NumBundles],
-    output logic signed [  NSHIFT_W-1:0] shift_o  [NumBundles]
+    output logic signed [  NSHIFT_W-1:0] shift_o  [NumBundles],
+
+    // Some bundle of the slot is not FREE
+    output logic [NUM_SLOTS-1:0] slot_busy_o
 );
 
   typedef enum logic [1:0] {
@@ -101,6 +108,11 @@ module ldg_chan_state
           state_q[b]  <= BUNDLE_FREE;
           closed_q[b] <= 1'b0;
         end
+        if (release_slots_i[slot_q[b]] && state_q[b] != BUNDLE_FREE) begin
+          state_q[b]   <= BUNDLE_FREE;
+          pending_q[b] <= '0;
+          closed_q[b]  <= 1'b0;
+        end
       end
     end
   end
@@ -111,6 +123,15 @@ module ldg_chan_state
       filling_o[b] = state_q[b] == BUNDLE_FILLING;
       written_o[b] = state_q[b] == BUNDLE_WRITTEN;
       ready_o[b] = state_q[b] == BUNDLE_READY;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      slot_busy_o[s] = 1'b0;
+      for (int unsigned b = 0; b < NumBundles; b++) begin
+        slot_busy_o[s] |= state_q[b] != BUNDLE_FREE && slot_q[b] == SLOT_W'(s);
+      end
     end
   end
 
@@ -172,8 +193,18 @@ module ldg_chan_state
       slot_q[close_bundle_i] == close_slot_i && !closed_q[close_bundle_i])
   else $error("ldg_chan_state: close of bundle %0d that is not READY for its slot", close_bundle_i);
 
+  // A released slot has no other event in the same cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(start_i && release_slots_i[start_slot_i]) &&
+      !(finish_i && release_slots_i[slot_q[finish_bundle_i]]) &&
+      !(table_i && release_slots_i[slot_q[table_bundle_i]]) &&
+      !(fill_start_i && release_slots_i[fill_start_slot_i]) &&
+      !(fill_end_i && release_slots_i[slot_q[fill_end_bundle_i]]) &&
+      !(close_i && release_slots_i[close_slot_i]))
+  else $error("ldg_chan_state: event for a bundle of a slot being released");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {start_i, finish_i, table_i, fill_start_i, fill_end_i, close_i}
+      {start_i, finish_i, table_i, fill_start_i, fill_end_i, close_i, release_slots_i}
   ))
   else $error("ldg_chan_state: unknown event");
 

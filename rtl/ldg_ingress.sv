@@ -3,6 +3,8 @@
 // RE output and take the jobs in slot order, while channel columns follow their own slot
 // pointer. Each stream has its own framer for job starts, tags and TLAST. Here we align the
 // received vectors, zero inactive antennas and layers, and keep the statistics of each slot.
+// On an abort both pointers step past the aborted jobs, as if their input had ended, and
+// the framers drop every beat that carries an aborted job's tag.
 module ldg_ingress
   import ldg_pkg::*;
 #(
@@ -14,6 +16,7 @@ module ldg_ingress
     input logic rst_ni,
 
     input job_slots_t job_i,
+    input abort_t     abort_i,
 
     input  wide_in_t   rx_i,
     output logic       rx_tready_o,
@@ -35,7 +38,9 @@ module ldg_ingress
     input logic             uncancel_valid_i,
     input logic [TAG_W-1:0] uncancel_tag_i,
 
-    output ingress_stats_t [NUM_SLOTS-1:0] stats_o
+    output ingress_stats_t [NUM_SLOTS-1:0] stats_o,
+
+    output logic abort_idle_o
 );
 
   localparam int unsigned SatCountW = $clog2(2 * MAX_ANT + 1);
@@ -53,6 +58,38 @@ module ldg_ingress
     end else begin
       if (cancel_valid_i) cancelled_q[cancel_tag_i] <= 1'b1;
       if (uncancel_valid_i) cancelled_q[uncancel_tag_i] <= 1'b0;
+    end
+  end
+
+  // Tags of aborted jobs. A slot keeps its tag while its abort bit is set, because no job is
+  // loaded during an abort.
+  logic [2**TAG_W-1:0] aborted_tags;
+  logic [2**TAG_W-1:0] dropped_tags;
+
+  always_comb begin
+    aborted_tags = '0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      if (abort_i.slots[s]) aborted_tags[job_i[s].tag] = 1'b1;
+    end
+  end
+
+  assign dropped_tags = cancelled_q | aborted_tags;
+
+  // Beats on the streams that carry an aborted job's tag
+  logic rx_drop;
+  logic sym_drop;
+  logic chan_drop;
+
+  always_comb begin
+    rx_drop   = 1'b0;
+    sym_drop  = 1'b0;
+    chan_drop = 1'b0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      if (abort_i.slots[s]) begin
+        if (rx_i.tuser.tag == job_i[s].tag) rx_drop = 1'b1;
+        if (sym_i.tuser.tag == job_i[s].tag) sym_drop = 1'b1;
+        if (chan_i.tuser.tag == job_i[s].tag) chan_drop = 1'b1;
+      end
     end
   end
 
@@ -83,7 +120,8 @@ module ldg_ingress
   logic chan_next_valid;
   logic [TAG_W-1:0] chan_next_tag;
 
-  assign re_job_valid = job_i[re_slot_q].valid && !re_done_q[re_slot_q];
+  assign re_job_valid = job_i[re_slot_q].valid && !re_done_q[re_slot_q] &&
+      !abort_i.slots[re_slot_q];
   assign re_downlink = job_i[re_slot_q].mode == MODE_DOWNLINK;
   assign re_tag = job_i[re_slot_q].tag;
   assign re_layers = job_i[re_slot_q].layers;
@@ -91,16 +129,19 @@ module ldg_ingress
   assign re_symbols = job_i[re_slot_q].symbols;
   assign re_subcarriers = job_i[re_slot_q].subcarriers;
   assign re_e_ref = job_i[re_slot_q].e_ref;
-  assign re_next_valid = job_i[~re_slot_q].valid && !re_done_q[~re_slot_q];
+  assign re_next_valid = job_i[~re_slot_q].valid && !re_done_q[~re_slot_q] &&
+      !abort_i.slots[~re_slot_q];
   assign re_next_downlink = job_i[~re_slot_q].mode == MODE_DOWNLINK;
   assign re_next_tag = job_i[~re_slot_q].tag;
-  assign chan_job_valid = job_i[chan_slot_q].valid && !chan_done_q[chan_slot_q];
+  assign chan_job_valid = job_i[chan_slot_q].valid && !chan_done_q[chan_slot_q] &&
+      !abort_i.slots[chan_slot_q];
   assign chan_tag = job_i[chan_slot_q].tag;
   assign chan_layers = job_i[chan_slot_q].layers;
   assign chan_antennas = job_i[chan_slot_q].antennas;
   assign chan_first_bundle = job_i[chan_slot_q].first_bundle;
   assign chan_bundle_count = job_i[chan_slot_q].bundle_count;
-  assign chan_next_valid = job_i[~chan_slot_q].valid && !chan_done_q[~chan_slot_q];
+  assign chan_next_valid = job_i[~chan_slot_q].valid && !chan_done_q[~chan_slot_q] &&
+      !abort_i.slots[~chan_slot_q];
   assign chan_next_tag = job_i[~chan_slot_q].tag;
 
   // Last item and group of each job
@@ -115,7 +156,8 @@ module ldg_ingress
   assign chan_last_group = BUNDLE_W'(chan_bundle_count - BUNDLE_CNT_W'(1));
 
   // Exponent of the last beat taken. While an item waits for its last beat, no other beat
-  // is taken, so this is the exponent of the item's first beat.
+  // is taken, so this is the exponent of the item's first beat. Dropped beats of aborted jobs
+  // leave it alone, because a held start beat may be waiting for its job.
   exp_t rx_exp_q;
   exp_t chan_exp_q;
 
@@ -124,8 +166,8 @@ module ldg_ingress
       rx_exp_q   <= '0;
       chan_exp_q <= '0;
     end else begin
-      if (rx_i.tvalid && rx_tready_o) rx_exp_q <= rx_i.tuser.exponent;
-      if (chan_i.tvalid && chan_tready_o) chan_exp_q <= chan_i.tuser.exponent;
+      if (rx_i.tvalid && rx_tready_o && !rx_drop) rx_exp_q <= rx_i.tuser.exponent;
+      if (chan_i.tvalid && chan_tready_o && !chan_drop) chan_exp_q <= chan_i.tuser.exponent;
     end
   end
 
@@ -139,6 +181,7 @@ module ldg_ingress
   logic rx_started;
   logic rx_tag_error;
   logic rx_framing_error;
+  logic rx_idle;
 
   ldg_ingress_framer #(
       .DATA_W   (WIDE_W),
@@ -154,13 +197,14 @@ module ldg_ingress
       .in_last_i          (rx_i.tlast),
       .in_valid_i         (rx_i.tvalid),
       .in_ready_o         (rx_tready_o),
+      .in_drop_i          (rx_drop),
       .job_valid_i        (re_job_valid && !re_downlink),
       .job_tag_i          (re_tag),
       .job_last_item_i    (re_last_item),
       .job_last_group_i   (re_last_group),
       .next_valid_i       (re_next_valid && !re_next_downlink),
       .next_tag_i         (re_next_tag),
-      .cancelled_i        (cancelled_q),
+      .cancelled_i        (dropped_tags),
       .out_data_o         (rx_data),
       .out_item_o         (rx_item),
       .out_group_o        (rx_group),
@@ -170,7 +214,8 @@ module ldg_ingress
       .job_end_o          (rx_job_end),
       .started_o          (rx_started),
       .tag_error_o        (rx_tag_error),
-      .framing_error_o    (rx_framing_error)
+      .framing_error_o    (rx_framing_error),
+      .idle_o             (rx_idle)
   );
 
   // Beat 1 reaches re_o through the alignment alone, because it may only leave the stream
@@ -197,6 +242,7 @@ module ldg_ingress
   logic sym_started;
   logic sym_tag_error;
   logic sym_framing_error;
+  logic sym_idle;
 
   ldg_ingress_framer #(
       .DATA_W   (NARROW_W),
@@ -212,13 +258,14 @@ module ldg_ingress
       .in_last_i          (sym_i.tlast),
       .in_valid_i         (sym_i.tvalid),
       .in_ready_o         (sym_tready_o),
+      .in_drop_i          (sym_drop),
       .job_valid_i        (re_job_valid && re_downlink),
       .job_tag_i          (re_tag),
       .job_last_item_i    (re_last_item),
       .job_last_group_i   (re_last_group),
       .next_valid_i       (re_next_valid && re_next_downlink),
       .next_tag_i         (re_next_tag),
-      .cancelled_i        (cancelled_q),
+      .cancelled_i        (dropped_tags),
       .out_data_o         (sym_data),
       .out_item_o         (sym_item),
       .out_group_o        (sym_group),
@@ -228,7 +275,8 @@ module ldg_ingress
       .job_end_o          (sym_job_end),
       .started_o          (sym_started),
       .tag_error_o        (sym_tag_error),
-      .framing_error_o    (sym_framing_error)
+      .framing_error_o    (sym_framing_error),
+      .idle_o             (sym_idle)
   );
 
   layer_vec_t sym_masked;
@@ -270,6 +318,7 @@ module ldg_ingress
   logic chan_started;
   logic chan_tag_error;
   logic chan_framing_error;
+  logic chan_idle;
 
   ldg_ingress_framer #(
       .DATA_W   (WIDE_W),
@@ -285,13 +334,14 @@ module ldg_ingress
       .in_last_i          (chan_i.tlast),
       .in_valid_i         (chan_i.tvalid),
       .in_ready_o         (chan_tready_o),
+      .in_drop_i          (chan_drop),
       .job_valid_i        (chan_job_valid),
       .job_tag_i          (chan_tag),
       .job_last_item_i    (chan_last_item),
       .job_last_group_i   (chan_last_group),
       .next_valid_i       (chan_next_valid),
       .next_tag_i         (chan_next_tag),
-      .cancelled_i        (cancelled_q),
+      .cancelled_i        (dropped_tags),
       .out_data_o         (chan_data),
       .out_item_o         (chan_item),
       .out_group_o        (chan_group),
@@ -301,7 +351,8 @@ module ldg_ingress
       .job_end_o          (chan_job_end),
       .started_o          (chan_started),
       .tag_error_o        (chan_tag_error),
-      .framing_error_o    (chan_framing_error)
+      .framing_error_o    (chan_framing_error),
+      .idle_o             (chan_idle)
   );
 
   logic [ANT_W-1:0] chan_active;
@@ -329,7 +380,16 @@ module ldg_ingress
     end
   end
 
-  // Slot order
+  // Slot order. An aborted job that a pointer still expects is passed over, one per cycle, so
+  // that after the abort each pointer names the slot of the next job to be loaded. The done
+  // bits of aborted slots stay set until the abort ends, because their valid bits fall during
+  // the abort.
+  logic re_skip;
+  logic chan_skip;
+
+  assign re_skip   = abort_i.slots[re_slot_q] && !re_done_q[re_slot_q];
+  assign chan_skip = abort_i.slots[chan_slot_q] && !chan_done_q[chan_slot_q];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       re_slot_q   <= '0;
@@ -338,14 +398,14 @@ module ldg_ingress
       chan_done_q <= '0;
     end else begin
       for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-        if (!job_i[s].valid) re_done_q[s] <= 1'b0;
-        if (!job_i[s].valid) chan_done_q[s] <= 1'b0;
+        if (!job_i[s].valid && !abort_i.slots[s]) re_done_q[s] <= 1'b0;
+        if (!job_i[s].valid && !abort_i.slots[s]) chan_done_q[s] <= 1'b0;
       end
-      if (rx_job_end || sym_job_end) begin
+      if (rx_job_end || sym_job_end || re_skip) begin
         re_done_q[re_slot_q] <= 1'b1;
         re_slot_q <= ~re_slot_q;
       end
-      if (chan_job_end) begin
+      if (chan_job_end || chan_skip) begin
         chan_done_q[chan_slot_q] <= 1'b1;
         chan_slot_q <= ~chan_slot_q;
       end
@@ -431,6 +491,14 @@ module ldg_ingress
 
   assign stats_o = stats_q;
 
+  // Nothing of an aborted job left: no pointer to step, no item in assembly or held beat of
+  // an aborted tag, no saturation count on its way
+  logic sat_aborted;
+
+  assign sat_aborted = (sat_flags_valid_q && abort_i.slots[sat_flags_slot_q]) ||
+      (sat_count_valid_q && abort_i.slots[sat_count_slot_q]);
+  assign abort_idle_o = !re_skip && !chan_skip && rx_idle && sym_idle && chan_idle && !sat_aborted;
+
 `ifndef SYNTHESIS
   // Assertions
   // Checked one edge into reset, because a simulation that starts in reset with random state
@@ -447,17 +515,58 @@ module ldg_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni) col_valid_o |-> chan_job_valid)
   else $error("ldg_ingress: column without a current job");
 
+  // An abort withdraws an offered RE or column, and only an abort does
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      re_valid_o && !re_ready_i |=> re_valid_o && $stable(
+      re_valid_o && !re_ready_i |=> abort_i.slots != '0 || re_valid_o && $stable(
       re_o
   ))
   else $error("ldg_ingress: RE changed before it was taken");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      col_valid_o && !col_ready_i |=> col_valid_o && $stable(
+      col_valid_o && !col_ready_i |=> abort_i.slots != '0 || col_valid_o && $stable(
       col_o
   ))
   else $error("ldg_ingress: column changed before it was taken");
+
+  // Abort
+  logic abort_active_q;
+  logic [NUM_SLOTS-1:0] abort_slots_q;
+  logic abort_idle_q;
+  logic [NUM_SLOTS-1:0] pointers_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_active_q  <= 1'b0;
+      abort_slots_q   <= '0;
+      abort_idle_q    <= 1'b1;
+      pointers_done_q <= '0;
+    end else begin
+      abort_active_q  <= abort_i.active;
+      abort_slots_q   <= abort_i.slots;
+      abort_idle_q    <= abort_idle_o;
+      pointers_done_q <= re_done_q & chan_done_q;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(re_valid_o && abort_i.slots[re_o.slot]) && !(col_valid_o && abort_i.slots[col_o.slot]))
+  else $error("ldg_ingress: RE or column of an aborted job offered");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (abort_i.active || abort_i.slots == '0) &&
+      (!abort_active_q || !abort_i.active || abort_i.slots == abort_slots_q))
+  else $error("ldg_ingress: aborted slots outside an abort or changed during one");
+
+  // At the end of an abort every pointer has passed the aborted jobs
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_active_q && !abort_i.active |-> abort_idle_q &&
+      (pointers_done_q & abort_slots_q) == abort_slots_q && !re_job_valid && !chan_job_valid)
+  else $error("ldg_ingress: abort ended with a pointer on an aborted job or state left");
+
+  // Every job in flight is aborted, so no beat is counted until the abort ends
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_i.slots != '0 |-> started == '0 && tag_errors == '0 && framing_errors == '0)
+  else $error("ldg_ingress: beat counted during an abort");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_job_end && sym_job_end))
   else $error("ldg_ingress: two RE jobs ended together");

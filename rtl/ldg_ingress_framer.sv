@@ -3,7 +3,9 @@
 // beat is classified against the current and the next job of the stream. An item leaves
 // while its last beat is still on the stream, and that beat is taken only with the item,
 // so out_ready_i goes straight to in_ready_o. Items lost to an early TLAST or a missing
-// start are padded with zeros, so every job leaves with exactly its item count.
+// start are padded with zeros, so every job leaves with exactly its item count. A beat of an
+// aborted job is taken and dropped in the cycle after it is seen, and never enters the
+// framing.
 module ldg_ingress_framer
   import ldg_pkg::*;
 #(
@@ -23,6 +25,7 @@ module ldg_ingress_framer
     input  logic              in_last_i,
     input  logic              in_valid_i,
     output logic              in_ready_o,
+    input  logic              in_drop_i,
 
     // Current and next job of this stream
     input logic                job_valid_i,
@@ -45,7 +48,10 @@ module ldg_ingress_framer
     output logic job_end_o,
     output logic started_o,
     output logic tag_error_o,
-    output logic framing_error_o
+    output logic framing_error_o,
+
+    // No item in assembly and no held beat of a cancelled or aborted job
+    output logic idle_o
 );
 
   typedef enum logic [1:0] {
@@ -97,6 +103,7 @@ module ldg_ingress_framer
   // Stream side
   logic port_item;
   logic take_free;
+  logic drop_q;
   logic in_fire;
 
   if (TWO_BEATS) begin : gen_port_two
@@ -108,8 +115,28 @@ module ldg_ingress_framer
   // A job's input is taken only once its descriptor has been accepted, so nothing is taken
   // while the stream has no current job.
   assign take_free = open_q && job_valid_i && hold_q == HOLD_EMPTY && pad_q == PAD_NONE;
-  assign in_ready_o = port_item ? out_ready_i : take_free;
-  assign in_fire = in_valid_i && in_ready_o;
+
+  // The drop is decided from a registered match, so that TREADY does not depend on TUSER.
+  // A beat that is not taken stays unchanged on the stream, so the match still holds.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= 1'b0;
+    end else begin
+      drop_q <= open_q && in_valid_i && in_drop_i && !in_ready_o;
+    end
+  end
+
+  always_comb begin
+    if (drop_q) begin
+      in_ready_o = 1'b1;
+    end else if (port_item && job_valid_i) begin
+      in_ready_o = out_ready_i;
+    end else begin
+      in_ready_o = take_free;
+    end
+  end
+
+  assign in_fire = in_valid_i && in_ready_o && !drop_q;
 
   // Item side
   logic item_real;
@@ -126,7 +153,7 @@ module ldg_ingress_framer
     if (pad_q != PAD_NONE) begin
       out_valid_o = 1'b1;
     end else if (TWO_BEATS && hold_q == HOLD_BEAT0) begin
-      out_valid_o = hold_last_q || in_valid_i;
+      out_valid_o = hold_last_q || (in_valid_i && !drop_q);
       item_real   = 1'b1;
       item_cut    = hold_last_q || in_sof_i;
       item_tlast  = hold_last_q || in_last_i;
@@ -138,11 +165,14 @@ module ldg_ingress_framer
       item_tlast = hold_last_q;
       out_data_o[DATA_W-1:0] = hold_data_q;
     end else if (!TWO_BEATS && port_item) begin
-      out_valid_o = in_valid_i && !in_sof_i;
+      out_valid_o = in_valid_i && !drop_q && !in_sof_i;
       item_real = 1'b1;
       item_tlast = in_last_i;
       out_data_o[DATA_W-1:0] = in_data_i;
     end
+
+    // An aborted job stops in the cycle its abort is seen
+    if (!job_valid_i) out_valid_o = 1'b0;
   end
 
   assign out_fire = out_valid_o && out_ready_i;
@@ -156,6 +186,10 @@ module ldg_ingress_framer
 
   assign hold_cancelled = cancelled_i[hold_tag_q];
   assign classify = hold_q == HOLD_RAW && pad_q == PAD_NONE;
+
+  // A held start beat of a job not yet accepted is kept over an abort
+  assign idle_o = !started_q && sync_q == SYNC_HUNT && pad_q == PAD_NONE &&
+      (hold_q == HOLD_EMPTY || (hold_q == HOLD_RAW && !hold_cancelled));
 
   // Framing decisions
   always_comb begin
@@ -325,11 +359,22 @@ module ldg_ingress_framer
   ))
   else $error("ldg_ingress_framer: stream beat changed before it was taken");
 
+  // An abort withdraws the item
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_valid_o && !out_ready_i |=> !job_valid_i || out_valid_o && $stable(
       {out_data_o, out_item_o, out_group_o}
   ))
   else $error("ldg_ingress_framer: item changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_fire |-> job_valid_i)
+  else $error("ldg_ingress_framer: beat taken without a current job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_q |-> in_valid_i)
+  else $error("ldg_ingress_framer: beat to drop withdrawn before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !job_valid_i |=> idle_o || hold_q == HOLD_RAW)
+  else $error("ldg_ingress_framer: item state kept without a current job");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> job_valid_i)
   else $error("ldg_ingress_framer: item without a current job");
@@ -348,7 +393,7 @@ module ldg_ingress_framer
 
   if (TWO_BEATS) begin : gen_two_beat_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        hold_q == HOLD_BEAT0 && !hold_last_q && out_ready_i |-> in_ready_o)
+        job_valid_i && hold_q == HOLD_BEAT0 && !hold_last_q && out_ready_i |-> in_ready_o)
     else $error("ldg_ingress_framer: last beat not taken with its item");
   end
 `endif

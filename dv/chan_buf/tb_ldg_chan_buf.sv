@@ -33,31 +33,37 @@ module tb_ldg_chan_buf;
   bundle_event_t close;
   logic close_valid;
   logic [15:0] zero_columns[NUM_SLOTS];
+  abort_t abort;
+  logic abort_lanes_idle;
+  logic abort_idle;
 
   ldg_chan_buf #(
       .CFG(Cfg)
   ) dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .job_i           (job),
-      .col_i           (col),
-      .col_valid_i     (col_valid),
-      .col_ready_o     (col_ready),
-      .fill_req_i      (fill_req),
-      .fill_req_valid_i(fill_req_valid),
-      .fill_req_ready_o(fill_req_ready),
-      .fill_o          (fill),
-      .table_wr_i      (table_wr),
-      .table_wr_valid_i(table_wr_valid),
-      .table_wr_ready_o(table_wr_ready),
-      .written_o       (written),
-      .written_valid_o (written_valid),
-      .written_ready_i (written_ready),
-      .ready_o         (ready_event),
-      .ready_valid_o   (ready_valid),
-      .close_i         (close),
-      .close_valid_i   (close_valid),
-      .zero_columns_o  (zero_columns)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .job_i             (job),
+      .abort_i           (abort),
+      .abort_lanes_idle_i(abort_lanes_idle),
+      .col_i             (col),
+      .col_valid_i       (col_valid),
+      .col_ready_o       (col_ready),
+      .fill_req_i        (fill_req),
+      .fill_req_valid_i  (fill_req_valid),
+      .fill_req_ready_o  (fill_req_ready),
+      .fill_o            (fill),
+      .table_wr_i        (table_wr),
+      .table_wr_valid_i  (table_wr_valid),
+      .table_wr_ready_o  (table_wr_ready),
+      .written_o         (written),
+      .written_valid_o   (written_valid),
+      .written_ready_i   (written_ready),
+      .ready_o           (ready_event),
+      .ready_valid_o     (ready_valid),
+      .close_i           (close),
+      .close_valid_i     (close_valid),
+      .zero_columns_o    (zero_columns),
+      .abort_idle_o      (abort_idle)
   );
 
   initial clk = 1'b0;
@@ -348,6 +354,23 @@ module tb_ldg_chan_buf;
     if (rst_n && fill.valid) check_fill();
   end
 
+  // Nothing of an aborted slot leaves the buffer
+  always @(posedge clk) begin
+    if (rst_n && fill.valid && abort.slots[fill.slot]) fail("fill row of an aborted slot");
+    if (rst_n && written_valid && abort.slots[written.slot]) begin
+      fail("written event of an aborted slot offered");
+    end
+    if (rst_n && ready_valid && abort.slots[ready_event.slot])
+      fail("ready event of an aborted slot");
+  end
+
+  // Rows of aborted fills that have not appeared are never sent
+  function automatic void forget_rows(logic [NUM_SLOTS-1:0] slots);
+    fill_t kept[$];
+    foreach (expected_rows[i]) if (!slots[expected_rows[i].slot]) kept.push_back(expected_rows[i]);
+    expected_rows = kept;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Test steps
   // ---------------------------------------------------------------------------
@@ -494,11 +517,15 @@ module tb_ldg_chan_buf;
     bundle_model_t first;
     bundle_model_t second;
     bundle_model_t contents;
+    bundle_model_t partial;
     int first_row_cycle;
+    int waited;
 
     rst_n = 1'b0;
     cycle = 0;
     job = '0;
+    abort = '0;
+    abort_lanes_idle = 1'b1;
     close = '0;
     close_valid = 1'b0;
     for (int l = 0; l < NumLanes; l++) table_wr[l] = '0;
@@ -661,6 +688,97 @@ module tb_ldg_chan_buf;
     request_fill(NumLanes - 1, 2, 3, 1, 1'b1);
     wait_fills_done();
     check(zero_columns[0] == 16'd0 && zero_columns[1] == 16'd0, "zero columns kept over reset");
+
+    // Abort of the job in slot 0 while a fill of its READY bundle 4 is on the bus and a second
+    // one waits, bundle 5 is WRITTEN and waits for its layer table, bundle 6 is half written
+    // and the written event of bundle 7 is queued. While the lanes still report busy, a late
+    // table write-back, the rest of bundle 6, a fill request and a close of the aborted job
+    // arrive and are dropped. The job in slot 1 has completed, and the next job, loaded into
+    // slot 1 after the abort, fills the same bundles.
+    send_close(3, 1);
+    wait_cycles(4);
+    @(negedge clk);
+    job[1].valid = 1'b0;
+    job[0] = make_job(4, ANT_32);
+    wait_cycles(2);
+    contents = ref_model.make_bundle(4, 32, 9000, 8'sd2, 1'b0);
+    make_ready(4, 0, contents, 0, 2);
+    first = ref_model.make_bundle(4, 32, 500, 8'sd1, 1'b1);
+    write_bundle(5, 0, first);
+    wait_written(5, 0, 500);
+    written_hold = 1'b1;
+    write_bundle(7, 0, ref_model.make_bundle(4, 32, 700, 8'sd0, 1'b0));
+    partial = ref_model.make_bundle(4, 32, 30000, -8'sd4, 1'b0);
+    write_bundle(6, 0, partial);
+    col_queue = col_queue[0:col_queue.size()-3];
+    waited = 0;
+    while ((col_queue.size() != 0 || col_valid) && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(6);
+    check(written_seen.size() == 0 && written_valid, "written event of bundle 7 not queued");
+    request_fill(0, 0, 4, 0, 1'b1);
+    request_fill(NumLanes - 1, 2, 4, 0, 1'b1);
+    wait (fill.valid);
+    @(negedge clk);
+    abort.active = 1'b1;
+    abort.slots = 2'b01;
+    abort_lanes_idle = 1'b0;
+    forget_rows(2'b01);
+    #0.5;
+    check(!abort_idle, "buffer idle in the first cycle of the abort");
+    written_hold = 1'b0;
+    write_table(NumLanes - 1, 5, 0, 3);
+    for (int u = 2; u < 4; u++) begin
+      column_write_t value;
+      value.slot = 1'b0;
+      value.bundle = BUNDLE_W'(6);
+      value.column = LAYER_W'(u);
+      value.last_of_bundle = u == 3;
+      value.bundle_exp = partial.bundle_exp;
+      value.data = partial.columns[u];
+      col_queue.push_back(value);
+    end
+    request_fill(0, 1, 4, 0, 1'b1);
+    forget_rows(2'b01);
+    send_close(4, 0);
+    wait_cycles(40);
+    check(table_queue[NumLanes-1].size() == 0 && !table_wr_valid[NumLanes-1],
+          "late table write-back of the aborted job not taken");
+    check(col_queue.size() == 0 && !col_valid, "late columns of the aborted job not taken");
+    check(fill_queue.size() == 0 && !fill_req_valid,
+          "late fill request of the aborted job not taken");
+    check(!abort_idle, "buffer idle while the lanes hold the aborted job");
+    check(written_seen.size() == 0 && ready_seen.size() == 0, "bundle event of the aborted job");
+    check(zero_columns[0] == 16'd2, $sformatf(
+          "zero columns of the aborted job %0d, the late write-back counted", zero_columns[0]));
+    check(expected_rows.size() == 0, "fill rows of the job before the abort missing");
+    @(negedge clk);
+    abort_lanes_idle = 1'b1;
+    waited = 0;
+    while (!abort_idle && waited < 20) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(abort_idle, "buffer not idle once the lanes are");
+    @(negedge clk);
+    job[0].valid = 1'b0;
+    @(negedge clk);
+    abort  = '0;
+    job[1] = make_job(3, ANT_64);
+    wait_cycles(2);
+    for (int b = 4; b < 8; b++) begin
+      contents = ref_model.make_bundle(3, 64, 1000 * (b - 3), exp_t'(b), b[0]);
+      make_ready(b, 1, contents, b % NumLanes, b - 4);
+    end
+    for (int b = 4; b < 8; b++) request_fill(b % NumLanes, 0, b, 1, 1'b1);
+    wait_fills_done();
+    request_fill(0, 2, 6, 1, 1'b0);
+    wait_fills_done();
+    wait_cycles(2);
+    check(zero_columns[1] == 16'd6, $sformatf("zero columns of the next job %0d", zero_columns[1]));
+    for (int b = 4; b < 8; b++) send_close(b, 1);
 
     wait_cycles(10);
     check(expected_rows.size() == 0, "fill rows left over");

@@ -1,4 +1,4 @@
-// Testbench of ldg_ingress: alignment, RE and column assembly, framing, tags and statistics
+// Testbench of ldg_ingress: alignment, RE and column assembly, framing, tags, statistics and abort
 
 module tb_ldg_ingress;
   import ldg_pkg::*;
@@ -27,11 +27,14 @@ module tb_ldg_ingress;
   logic uncancel_valid;
   logic [TAG_W-1:0] uncancel_tag;
   ingress_stats_t [NUM_SLOTS-1:0] stats;
+  abort_t abort;
+  logic abort_idle;
 
   ldg_ingress dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .job_i           (job_slots),
+      .abort_i         (abort),
       .rx_i            (rx),
       .rx_tready_o     (rx_tready),
       .chan_i          (chan),
@@ -48,7 +51,8 @@ module tb_ldg_ingress;
       .cancel_tag_i    (cancel_tag),
       .uncancel_valid_i(uncancel_valid),
       .uncancel_tag_i  (uncancel_tag),
-      .stats_o         (stats)
+      .stats_o         (stats),
+      .abort_idle_o    (abort_idle)
   );
 
   initial clk = 1'b0;
@@ -69,14 +73,17 @@ module tb_ldg_ingress;
     wide_in_t chan_beats[$];
     narrow_in_t sym_beats[$];
     re_t expected_res[$];
+    int expected_sats[$];
     column_write_t expected_cols[$];
     int res_left[NUM_SLOTS];
     int cols_left[NUM_SLOTS];
+    int sat_taken[NUM_SLOTS];
 
     function new(logic [31:0] seed);
       rng = seed;
       res_left = '{default: 0};
       cols_left = '{default: 0};
+      sat_taken = '{default: 0};
     endfunction
 
     function logic [31:0] next_random();
@@ -158,6 +165,7 @@ module tb_ldg_ingress;
         end
       end
       expected_res.push_back(item);
+      expected_sats.push_back(saturations);
       res_left[slot]++;
       return saturations;
     endfunction
@@ -177,6 +185,7 @@ module tb_ldg_ingress;
       item.data = '0;
       for (int u = 0; u < int'(job.layers); u++) item.data[u] = raw[u];
       expected_res.push_back(item);
+      expected_sats.push_back(0);
       res_left[slot]++;
     endfunction
 
@@ -322,6 +331,7 @@ module tb_ldg_ingress;
       if (expected_res.size() == 0) return 1'b0;
       item = expected_res.pop_front();
       res_left[item.slot]--;
+      sat_taken[item.slot] += expected_sats.pop_front();
       return 1'b1;
     endfunction
 
@@ -337,9 +347,35 @@ module tb_ldg_ingress;
       chan_beats.delete();
       sym_beats.delete();
       expected_res.delete();
+      expected_sats.delete();
       expected_cols.delete();
       res_left  = '{default: 0};
       cols_left = '{default: 0};
+    endfunction
+
+    // Items of aborted slots are never taken
+    function void forget(logic [NUM_SLOTS-1:0] slots);
+      re_t kept_res[$];
+      int kept_sats[$];
+      column_write_t kept_cols[$];
+      foreach (expected_res[i]) begin
+        if (!slots[expected_res[i].slot]) begin
+          kept_res.push_back(expected_res[i]);
+          kept_sats.push_back(expected_sats[i]);
+        end
+      end
+      foreach (expected_cols[i]) begin
+        if (!slots[expected_cols[i].slot]) kept_cols.push_back(expected_cols[i]);
+      end
+      expected_res  = kept_res;
+      expected_sats = kept_sats;
+      expected_cols = kept_cols;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (slots[s]) begin
+          res_left[s]  = 0;
+          cols_left[s] = 0;
+        end
+      end
     endfunction
 
     // Beats of a job that is not expected: a start beat and a few more
@@ -492,6 +528,8 @@ module tb_ldg_ingress;
     if (!rst_n && (rx_tready || chan_tready || sym_tready)) fail("stream ready in reset");
     if (rst_n && re_valid && re_ready) check_re();
     if (rst_n && col_valid && col_ready) check_col();
+    if (rst_n && re_valid && abort.slots[re.slot]) fail("RE of an aborted job offered");
+    if (rst_n && col_valid && abort.slots[col.slot]) fail("column of an aborted job offered");
   end
 
   // ---------------------------------------------------------------------------
@@ -511,6 +549,7 @@ module tb_ldg_ingress;
     while (job_slots[slot].valid) @(posedge clk);
     @(negedge clk);
     job_slots[slot] = value;
+    stim.sat_taken[slot] = 0;
   endtask
 
   // Wait for every item of the slot's job, compare its statistics, free the slot
@@ -561,6 +600,84 @@ module tb_ldg_ingress;
     cancel_valid = 1'b0;
   endtask
 
+  // Abort as the job engine runs it: the slots' bits rise together, and each aborted job's
+  // valid bit later falls with its tag cancelled in the same cycle. ABORT_DONE waits for the
+  // ingress to report idle.
+  task automatic abort_start(input logic [NUM_SLOTS-1:0] slots, input bit busy);
+    @(negedge clk);
+    abort.active = 1'b1;
+    abort.slots  = slots;
+    stim.forget(slots);
+    #0.5;
+    check(abort_idle == !busy, $sformatf(
+          "abort idle %0d in the first cycle of the abort", abort_idle));
+  endtask
+
+  task automatic abort_end(input logic [NUM_SLOTS-1:0] slots);
+    int waited;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slots[s]) begin
+        @(negedge clk);
+        job_slots[s].valid = 1'b0;
+        cancel_valid = 1'b1;
+        cancel_tag = job_slots[s].tag;
+        @(negedge clk);
+        cancel_valid = 1'b0;
+      end
+    end
+    waited = 0;
+    while (!abort_idle && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(abort_idle, "ingress not idle after the aborted jobs left");
+    @(negedge clk);
+    abort = '0;
+  endtask
+
+  // Every beat queued at the sources taken
+  task automatic wait_drained();
+    int waited;
+    waited = 0;
+    while ((stim.rx_beats.size() != 0 || stim.chan_beats.size() != 0 ||
+            stim.sym_beats.size() != 0 || rx.tvalid || chan.tvalid || sym.tvalid) &&
+           waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 3000, "beats left at the sources");
+  endtask
+
+  task automatic wait_items(input int slot);
+    int waited;
+    waited = 0;
+    while ((stim.res_left[slot] != 0 || stim.cols_left[slot] != 0) && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 3000, $sformatf("items of slot %0d missing before the abort", slot));
+  endtask
+
+  // Statistics of an aborted job: what was counted before the abort, saturations of the REs
+  // taken
+  task automatic check_aborted(input int slot, input bit started, input int framing,
+                               input int tags);
+    wait_cycles(4);
+    check(
+        stats[slot].started == started && int'(stats[slot].framing_errors) == framing &&
+          int'(stats[slot].tag_errors) == tags &&
+          int'(stats[slot].input_saturations) == stim.sat_taken[slot],
+        $sformatf(
+        "aborted job of tag %0d: started %0d framing %0d tags %0d saturations %0d/%0d",
+        job_slots[slot].tag,
+        stats[slot].started,
+        stats[slot].framing_errors,
+        stats[slot].tag_errors,
+        stats[slot].input_saturations,
+        stim.sat_taken[slot]
+        ));
+  endtask
+
   task automatic uncancel(input logic [TAG_W-1:0] tag);
     @(negedge clk);
     uncancel_valid = 1'b1;
@@ -582,6 +699,10 @@ module tb_ldg_ingress;
     int saturations_second;
     column_t raw;
     exp_t exponent;
+    job_t third;
+    int slot_c;
+    column_t raw_next;
+    exp_t exponent_next;
 
     rst_n = 1'b0;
     cycle = 0;
@@ -592,6 +713,7 @@ module tb_ldg_ingress;
     started_cycle = 0;
     watch_slot = 0;
     job_slots = '0;
+    abort = '0;
     cancel_valid = 1'b0;
     cancel_tag = '0;
     uncancel_valid = 1'b0;
@@ -845,6 +967,138 @@ module tb_ldg_ingress;
     saturations = stim.clean_uplink(second, slot_b);
     stim.clean_channel(second, slot_b);
     finish(slot_b, saturations, 0, 1);
+
+    // Abort with nothing in flight
+    abort_start('0, 1'b0);
+    wait_cycles(3);
+    abort_end('0);
+
+    // Abort of two jobs in flight, with a received vector and a column half assembled. The rest
+    // of both jobs follows the abort and is dropped, and beats of the aborted tags that arrive
+    // after the abort are dropped ahead of the next job without being counted.
+    first  = stimulus::make_job(60, MODE_MMSE, 3, ANT_64, 2, 2, 2, 140, 1);
+    second = stimulus::make_job(61, MODE_BOX, 2, ANT_32, 1, 3, 1, 150, 0);
+    load(first, slot_a);
+    load(second, slot_b);
+    for (int c = 0; c < 3; c++) void'(stim.rx_vector(first, slot_a, 0, c, c == 0, 1'b0));
+    raw = stim.random_vector();
+    stim.push_rx(raw[HalfAnt-1:0], 1'b0, 60, stim.random_exponent(first.e_ref), 1'b0);
+    for (int u = 0; u < 3; u++) stim.channel_column(first, slot_a, 0, u, 8'sd4, u == 0, u == 2);
+    stim.push_chan(raw[HalfAnt-1:0], 1'b0, 60, 8'sd6, 1'b0);
+    wait_items(slot_a);
+    wait_drained();
+    wait_cycles(2);
+    abort_start(2'b11, 1'b1);
+    stim.push_rx(raw[MAX_ANT-1:HalfAnt], 1'b0, 60, '0, 1'b1);
+    for (int c = 0; c < 4; c++) void'(stim.rx_vector(first, slot_a, 1, c, 1'b0, c == 3));
+    stim.push_chan(raw[MAX_ANT-1:HalfAnt], 1'b0, 60, '0, 1'b0);
+    for (int u = 1; u < 3; u++) stim.channel_column(first, slot_a, 1, u, 8'sd6, 1'b0, u == 2);
+    void'(stim.clean_uplink(second, slot_b));
+    stim.clean_channel(second, slot_b);
+    stim.forget(2'b11);
+    wait_drained();
+    check_aborted(slot_a, 1'b1, 0, 0);
+    check(stats[slot_b] == '0,
+          "statistics counted for an aborted job none of whose beats was taken");
+    abort_end(2'b11);
+    stim.stray_rx(60, 3);
+    stim.stray_chan(61, 4);
+    third = stimulus::make_job(62, MODE_MMSE, 2, ANT_64, 3, 1, 2, 160, 0);
+    load(third, slot_c);
+    saturations = stim.clean_uplink(third, slot_c);
+    stim.clean_channel(third, slot_c);
+    finish(slot_c, saturations, 0, 0);
+
+    // Abort of one downlink job with a layer-symbol beat offered and not taken, the other slot
+    // empty
+    first = stimulus::make_job(63, MODE_DOWNLINK, 4, ANT_16, 2, 1, 2, 170, 0);
+    load(first, slot_a);
+    stim.clean_channel(first, slot_a);
+    raw = stim.random_vector();
+    stim.push_sym(layer_vec_t'(raw), 1'b1, 63, 1'b0);
+    stim.expect_sym(first, slot_a, 0, 0, layer_vec_t'(raw));
+    wait_items(slot_a);
+    ready_percent = 0;
+    stim.push_sym(layer_vec_t'(stim.random_vector()), 1'b0, 63, 1'b1);
+    wait (stim.sym_beats.size() == 0 && sym.tvalid && re_valid);
+    wait_cycles(3);
+    abort_start(2'(1 << slot_a), 1'b1);
+    wait_cycles(3);
+    check(!sym.tvalid, "offered layer-symbol beat of an aborted job not dropped");
+    ready_percent = 70;
+    for (int c = 0; c < 2; c++) stim.push_sym(layer_vec_t'(stim.random_vector()), 1'b0, 63, c == 1);
+    wait_drained();
+    check_aborted(slot_a, 1'b1, 0, 0);
+    abort_end(2'(1 << slot_a));
+    third = stimulus::make_job(64, MODE_MMSE, 1, ANT_16, 4, 1, 1, 175, -2);
+    load(third, slot_c);
+    saturations = stim.clean_uplink(third, slot_c);
+    stim.clean_channel(third, slot_c);
+    finish(slot_c, saturations, 0, 0);
+
+    // Abort while the next job's first beat is held and the current job is completed with
+    // zeros: the held beat belongs to an aborted job and is dropped
+    first  = stimulus::make_job(67, MODE_MMSE, 2, ANT_64, 2, 1, 1, 190, 0);
+    second = stimulus::make_job(68, MODE_MMSE, 2, ANT_64, 1, 1, 1, 200, 0);
+    load(first, slot_a);
+    load(second, slot_b);
+    stim.clean_channel(first, slot_a);
+    wait_items(slot_a);
+    ready_percent = 0;
+    raw = stim.random_vector();
+    stim.push_rx(raw[HalfAnt-1:0], 1'b0, 67, '0, 1'b0);
+    stim.push_rx(raw[MAX_ANT-1:HalfAnt], 1'b0, 67, '0, 1'b0);
+    stim.push_rx(raw[HalfAnt-1:0], 1'b1, 68, '0, 1'b0);
+    wait (stim.rx_beats.size() == 0 && !rx.tvalid && re_valid);
+    wait_cycles(3);
+    abort_start(2'b11, 1'b1);
+    ready_percent = 70;
+    stim.push_rx(raw[MAX_ANT-1:HalfAnt], 1'b0, 68, '0, 1'b1);
+    stim.clean_channel(second, slot_b);
+    stim.forget(2'b11);
+    wait_drained();
+    check_aborted(slot_a, 1'b1, 0, 1);
+    check(stats[slot_b] == '0, "statistics counted for the job whose held beat was dropped");
+    abort_end(2'b11);
+    third = stimulus::make_job(69, MODE_DOWNLINK, 2, ANT_32, 2, 2, 1, 205, 0);
+    load(third, slot_c);
+    stim.clean_downlink(third, slot_c);
+    stim.clean_channel(third, slot_c);
+    finish(slot_c, 0, 0, 0);
+
+    // The first beat of a job not yet accepted, held when the current job ended, stays held
+    // over the abort of the current job, and the job is taken exactly once it is loaded. Beats
+    // of the aborted job dropped meanwhile leave the held beat's exponent alone.
+    first = stimulus::make_job(70, MODE_MMSE, 2, ANT_32, 2, 1, 1, 210, 0);
+    load(first, slot_a);
+    stim.clean_channel(first, slot_a);
+    void'(stim.rx_vector(first, slot_a, 0, 0, 1'b1, 1'b0));
+    raw = stim.random_vector();
+    exponent = stim.random_exponent('0);
+    stim.push_rx(raw[HalfAnt-1:0], 1'b0, 70, exponent, 1'b0);
+    raw[MAX_ANT-1:HalfAnt] = '0;
+    void'(stim.expect_rx(first, slot_a, 0, 1, raw, exponent));
+    raw_next = stim.random_vector();
+    exponent_next = stim.random_exponent('0);
+    stim.push_rx(raw_next[HalfAnt-1:0], 1'b1, 71, exponent_next, 1'b0);
+    wait_items(slot_a);
+    wait_drained();
+    wait_cycles(3);
+    abort_start(2'(1 << slot_a), 1'b0);
+    stim.stray_rx(70, 4);
+    stim.stray_chan(70, 3);
+    wait_drained();
+    check_aborted(slot_a, 1'b1, 1, 0);
+    abort_end(2'(1 << slot_a));
+    wait_cycles(2);
+    check(!rx_tready, "received-vector stream ready while a start beat is held");
+    second = stimulus::make_job(71, MODE_MMSE, 2, ANT_64, 1, 1, 1, 220, 0);
+    load(second, slot_b);
+    check(slot_b != slot_a, "job after the abort not loaded into the next slot");
+    stim.push_rx(raw_next[MAX_ANT-1:HalfAnt], 1'b0, 71, '0, 1'b1);
+    saturations = stim.expect_rx(second, slot_b, 0, 0, raw_next, exponent_next);
+    stim.clean_channel(second, slot_b);
+    finish(slot_b, saturations, 0, 0);
 
     wait_cycles(10);
     check(stim.expected_res.size() == 0 && stim.expected_cols.size() == 0, "items left over");
