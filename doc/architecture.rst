@@ -167,15 +167,16 @@ follow AXI4-Stream rules.
    * - lane, dispatcher
      - ``result_pop``
      - pulse
-     - a result left the lane's result FIFO
+     - a result left the lane's result FIFO, taken by the reorder buffer or
+       dropped for an abort
    * - dispatcher, reorder buffer
      - ``meta`` (``reorder_meta_t``)
      - pulse
      - sequence number and framing flags of an admitted RE
    * - reorder buffer, dispatcher
      - ``credit``
-     - pulse
-     - one entry released
+     - count (0 to 3)
+     - entries released or dropped for an abort in the last cycle
    * - reorder buffer, output side
      - ``release_data`` (``release_t``)
      - valid/ready
@@ -183,7 +184,16 @@ follow AXI4-Stream rules.
    * - output side, job engine
      - ``done`` (``job_done_t``)
      - valid/ready
-     - the job's last output beat has left, with its RE count
+     - the job's last output beat has left, or an aborted job has drained,
+       with its RE count
+   * - job engine, every unit
+     - ``abort`` (``abort_t``)
+     - level
+     - an abort runs, and which slots it stops
+   * - every unit, job engine
+     - ``abort_idle``
+     - level
+     - the unit holds nothing of a stopped slot
    * - ingress, channel buffer and output side, job engine
      - ``ingress_stats``, ``zero_columns``, ``output_stats``
      - level per slot
@@ -351,11 +361,37 @@ The lane relies on these rules and checks them with assertions.
 * A bundle of more than 8 layers uses base quarter 0 or 2.
 * A vector pushed into the rx queue in one cycle can be popped by a first
   pass in the next cycle.
-* The fields of a ``PASS_NONE`` command are don't-care.
-* The first flag appears only on an ITER pass with k = 0 and u = 0, and emit
-  on an ITER or NORM pass only together with last.
+* The fields of a ``PASS_NONE`` command are don't-care, except that first
+  set on it drops the rx queue head (see Abort in the lanes).
+* The first flag appears only on an ITER pass with k = 0 and u = 0, or on a
+  ``PASS_NONE`` during an abort, and emit on an ITER or NORM pass only
+  together with last.
 * At most one table write-back is outstanding, and no PRE pass issues while
   one is.
+
+Abort in the lanes
+~~~~~~~~~~~~~~~~~~
+
+A lane never stops its loop for an abort. The passes of an aborted slot
+that have entered the loop run to their end, and what they would leave
+behind is dropped. A result of an aborted slot at the head of the result
+FIFO is removed without being offered, one per cycle, and ``result_drop``
+returns its FIFO credit to the sequencer like a pop. A table write-back of
+an aborted slot is withdrawn, and one that the post-path finishes later is
+never offered, because the channel buffer frees the bundle anyway. The
+sequencer drops the lane's queued REs of the slot with ``PASS_NONE``
+commands that have first set, and the lane pops its rx queue on them.
+
+``abort_idle`` of a lane is high when no pass of an aborted slot is in the
+tag stages up to stage 12, the post-path holds no pass, no write-back is
+pending, the result FIFO and the rx queue are empty and no push arrives.
+The empty FIFO and queue are stricter than needed, but every job that is
+not aborted during an abort has already left the block. A lane is idle 13
+to 14 cycles after the abort in ``make test-lane``. An aborted slot's
+quarters are written by its last post-path entries (stage 20) and by a fill
+that the buffer cuts short, and both end before the lane is idle. Nothing
+is allocated before the abort ends, so no such write lands in a quarter of
+a later job.
 
 Context sequencer and pass protocol
 -----------------------------------
@@ -419,6 +455,16 @@ k 1) and NORM (last, emit), in five consecutive visits of phase 5, if a
 credit is there for the norm pass. Its result enters the result FIFO at
 stage 12 of the norm pass.
 
+During an abort, a BUSY or DONE context of an aborted slot becomes FREE in
+its next phase without issuing a pass, so every context retires within one
+loop turn and no result is emitted for it. Its passes already in the loop
+finish in the lane and are discarded there, which avoids stopping the loop
+in mid-turn. The sequencer stops preprocessing of an aborted bundle at
+once, never admits an aborted rx queue head, and drops one such head per
+cycle in which the phase issues nothing else, with a ``PASS_NONE`` that has
+first set. A quarter is not retired by a dropped context, because the
+quarter tracker frees every quarter of the slot itself.
+
 Admission control
 -----------------
 
@@ -475,6 +521,48 @@ channel buffer, so a close never overtakes a fill of its bundle.
 The dispatcher asserts the bound it promises: no RE's first pass comes more
 than ``admission_bound`` cycles after the RE was accepted, which includes
 the wait for its phase and for its fill.
+
+The bound holds as long as no finished context waits more than one turn
+for a result-FIFO credit. While a lane's FIFO holds a result, the reorder
+buffer's round robin grants the lane at least once every ``num_lanes``
+cycles, so at least two credits come back per turn. A second retry in a row
+therefore needs more than ``result_fifo_depth`` + 2 (six) final passes on
+one lane within one turn while the other lanes keep the same reorder bank
+busy, for example after a burst of REs that waited for their fills and
+started in consecutive phases. Such second retries do occur (32 in the
+throughput case of ``make test-dispatch``, where no RE waited more than 137
+cycles), but the window does not cover them, and an RE queued on that lane
+can then start up to one more turn late for every further retry. Nothing else changes: the rx queue is guarded by its own
+full flag, the result FIFO by its credits and the release order by the
+sequence numbers, so a late RE only raises the latency and no data is lost
+or reordered. The assertion therefore allows one extra loop turn for every
+``PASS_EMIT`` without emit that the RE's lane issued while the RE waited.
+
+Abort in the dispatcher
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``re_ready`` and preprocessing allocation are held low while
+``abort.active`` is set, so nothing of any slot is admitted during an
+abort. In the first cycle of the abort the admission position skips every
+aborted job that has not yet taken its last RE. Such jobs were loaded in
+slot order from the current slot on, so the position moves on by their
+number and names the slot that the engine loads next. The ready map of an
+aborted slot is cleared, and written and ready events of the slot are
+taken and dropped. Fill requests and closes of the slot leave the fill
+queue head unsent, one per cycle, and a fill request already on offer is
+withdrawn, which the channel buffer allows for an aborted slot. Every
+quarter of the slot is freed at once, whatever its users or preprocessing
+flag, since nothing is allocated before the abort ends.
+
+Sequence numbers are not rewound. The reorder buffer drops the slot's
+entries in order and returns each credit, so when both units are idle the
+credit count is full again and the next RE takes the number after the last
+one issued. ``abort_idle`` of the dispatcher is high when no context, queued
+RE, preprocessing request, fill-queue entry or quarter of an aborted slot
+is left and no admission metadata of one is still on its way to the
+reorder buffer. It takes at most one loop turn plus the rx queue depth
+(17 cycles with every context of every lane busy in ``make
+test-dispatch``).
 
 Quarters as the dispatcher sees them
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -534,7 +622,7 @@ searches the array.
      - entered when
      - left when
    * - FREE
-     - reset, or the release below
+     - reset, the release below, or an abort of the bundle's slot
      - the first column of the bundle is written (slot and e_h recorded)
    * - FILLING
      - first column written
@@ -568,6 +656,19 @@ of it accepted before the close have read their last row. A lane that
 keeps a copy of the bundle needs nothing more from the buffer. Up to three
 fills of one bundle can be pending.
 
+When a job slot is aborted, the buffer drops everything of that slot that
+it holds or that still arrives. A fill of the slot reads no further row,
+rows already read are not driven onto the fill bus, and a new fill request
+is taken and dropped. A column in the writer's register, a layer-table
+write-back and a close of the slot are dropped too, so no row of an aborted
+job is written after the abort. Written and ready events of the slot are
+not offered, and a queued written event leaves the queue unseen. Every
+bundle of the slot (FILLING, WRITTEN or READY) returns to FREE in one cycle
+once ``abort_lanes_idle`` shows that the dispatcher and every lane hold
+nothing of the slot and no fill or write of it is left in the buffer. A
+half-written bundle needs nothing more, because the writer starts the
+magnitude OR afresh with the first column of the next bundle.
+
 Job slots and job changes
 -------------------------
 
@@ -576,7 +677,8 @@ order. A slot's parameters stay stable while its valid bit is set. When the
 output side reports the job's last beat, the engine copies the job's
 statistics and clears the slot's valid bit. The ingress and the channel
 buffer clear their counts for the slot when the valid bit falls, and the
-output side clears its counts with the first RE of the next job in the slot.
+output side restarts its counts with the first RE of the next job in the
+slot and reports zero until then.
 The slot is loaded again only after the job's record has been written. A
 third job therefore waits until the first has its record.
 
@@ -596,6 +698,41 @@ both jobs, of any mode, layer count or iteration count, then run side by
 side in the lanes. The dispatcher does not reuse a slot whose job has
 admitted its last RE until the engine has cleared and reloaded it.
 
+An accepted abort write (CTRL.ABORT while no abort runs) sets
+STATUS.ABORTING in the next cycle, together with the ``abort`` broadcast
+(``abort_t``). Its slot bits mark every job in flight, which is every valid
+slot whose done was not taken in the cycle of the write. No descriptor is
+accepted until the abort ends. A fetch in progress completes and its
+descriptor is dropped unchecked, so DESC_CONS stays where it was. A read
+error on that fetch still sets ERROR_INFO, IRQ_STATUS.ERROR and HALTED, but
+no record is written for it. The output side then sends one done per
+aborted job with ``aborted`` set and the count of REs that left whole, and
+the engine writes the job's record with status 3 and a zero cycle count in
+the usual order, cancelling the tag through the usual port. A done without
+``aborted`` for a marked slot still gives status 0, which is how a job
+whose last beat left in the cycle of the write ends. The engine raises
+ABORT_DONE, and clears ABORTING and the broadcast in the same cycle, once
+``abort_idle`` (the AND of every unit's report, formed in ``ldg_top``) is
+high, every marked slot has its record, no error record is pending and
+neither AXI4 burst is open.
+
+From the cycle a slot's bit of ``abort`` is set, the ingress treats its job
+as gone. The framers offer no further RE or column of it and discard a
+half-assembled vector, symbol or column. Each ingress slot pointer steps
+past the aborted jobs it still expects, one per cycle, as if their input had
+ended, so after the abort it names the slot that the engine loads next.
+
+A beat whose TUSER.tag is an aborted job's tag is taken and dropped without
+being counted, whatever its start-of-job flag. Each framer registers the
+tag match of the beat on its stream and raises TREADY in the next cycle,
+because the beat cannot change before it is taken. TREADY therefore never
+depends on TUSER within a cycle, and a drain takes one beat every two
+cycles. Beats of jobs that are not yet accepted wait as before, and a start
+beat of such a job that is already held stays held over the abort. The
+engine cancels an aborted job's tag when it clears the job's valid bit, and
+after the abort the cancellation drops the job's late beats in front of the
+next job.
+
 Output side
 -----------
 
@@ -607,6 +744,20 @@ The slot and framing flags come from the dispatcher at admission. The
 reader releases the head entry once it is written, through a two-entry
 output buffer, and returns one credit per release. Because each admitted
 RE owns its entry, a lane's result is not refused for lack of space.
+
+During an abort the reorder buffer releases nothing of an aborted slot
+from the first cycle on. An entry of the slot in the output buffer is
+withdrawn and dropped, a result of the slot from a lane is taken and
+dropped, and the read head skips admitted entries of the slot two at a
+time. Entries of a slot that is not aborted stay in order and hold the head
+until they are released, so the drop never overtakes them. Every dropped
+entry returns its credit, up to three per cycle, so a full buffer of
+aborted entries drains in about ``reorder_depth`` / 2 (128) cycles (129
+with 255 entries in ``make test-reorder``). This is the longest drain of
+the dispatcher, the lanes and the reorder buffer, well inside
+``ABORT_DRAIN_CYCLES``.
+``abort_idle`` is high when no admitted entry, output-buffer entry or read
+of an aborted slot is left and no credit is on its way.
 
 ``ldg_out`` routes each released result. An uplink RE goes through the
 demapper as one half of eight layers, or two halves on consecutive cycles
@@ -626,6 +777,31 @@ OFDM symbol, and the first beat of a job carries ``sof``. After a job's last
 beat has been taken, the formatter offers ``done`` with the RE count. A job
 end enters an output buffer only while no other job end is pending, so the
 ``done`` reports, and with them the records, come in job order.
+
+During an abort the router takes no release of a marked slot. A first half
+that was already issued gets its second half without a release, so the
+datapaths and the credits only ever see whole REs. What the output side
+holds of the aborted jobs flows on into the formatter queues and is dropped
+at the queue heads (one entry per cycle) and in the output buffers. Only a
+beat that was already on offer stays until it is taken. If a packet of an
+aborted job is then open, the output buffer offers one closing beat with
+TLAST and TUSER.aborted set, the job's tag and symbols flag, and TDATA and
+TKEEP zero. Once nothing of the marked slots is left, the formatter sends
+each aborted job's done, oldest job first. Its RE count is kept per slot
+and counts the REs whose last beat has left. ``abort_idle`` of ``ldg_out``
+is high when the router, the datapaths, the queues and the output buffers
+hold nothing, no closing beat is owed and every marked slot has had its
+done.
+
+The demapper and the precoder output stop counting saturations and SINR
+terms of a marked slot from the first cycle of the abort. Their counts may
+still include REs that had passed the counting stage (stage 3 for the
+SINR, the last stage for saturations) but are dropped later. There are at
+most 35 of them (``ABORT_OUTPUT_SLACK``): the 32 RE entries that the
+router's LLR credits cover, the queue's two read-ahead registers and the
+output-buffer entry behind the beat on offer, which itself leaves and is
+counted. A job none of whose REs was counted reports zero, because a slot's
+counts show only after the job's first RE has restarted them.
 
 Flow control
 ------------
@@ -796,7 +972,5 @@ the coordinate update and the post-path.
 Not built yet
 -------------
 
-* CTRL.ABORT stops descriptor fetches but drains nothing, and ABORT_DONE is
-  raised once the jobs in flight have finished normally with status 0.
 * The ordering and ownership proofs at ``LDG_CFG_FORMAL`` (two lanes, four
   contexts) are not written.

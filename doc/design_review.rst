@@ -40,8 +40,9 @@ last column names only tests that exist in this repository.
        credit is free and its lane will start it within 160 cycles. A result
        FIFO per lane and two reorder write ports. Latency budget 590 cycles.
      - ``make perf`` (worst latency), and the dispatcher's assertion that no
-       RE waits longer than the admission bound, active in every top-level
-       case
+       RE waits longer than the admission bound (plus one loop turn for each
+       further result-FIFO retry on its lane, as the architecture's
+       admission section explains), active in every top-level case
    * - DR3
      - With 1-subcarrier bundles every RE holds a quarter and needs its own
        fill through the one-port buffer, so throughput is at most about 0.08
@@ -72,9 +73,10 @@ last column names only tests that exist in this repository.
      - Job tag and start-of-job flag on every input stream, checked by the
        ingress, which drops beats of cancelled jobs and resynchronizes on the
        next start-of-job flag. Mismatches are flagged in the record.
-     - ingress unit test (wrong and cancelled tags), top-level cases
-       ``tag_stray_beat`` and ``desc_malformed_each``. The abort case is not
-       built
+     - ingress unit test (wrong and cancelled tags, and the abort cases,
+       in which the aborted jobs' remaining beats are dropped and the next
+       job is taken exactly), top-level cases ``tag_stray_beat`` and
+       ``desc_malformed_each``
    * - DR6
      - A reset after the AW handshake and three of eight W beats leaves the
        memory taking the next record's beats at the old address. Stale read
@@ -87,7 +89,8 @@ last column names only tests that exist in this repository.
        first cycle after it.
      - top-level cases ``reset_mid_traffic`` and
        ``first_cycle_after_reset``, reset in mid-traffic in the ingress and
-       channel-buffer unit tests. Abort in mid-burst is not built
+       channel-buffer unit tests, aborts during a descriptor fetch and a
+       record write in the job-engine unit test, whose bursts complete
    * - DR7
      - A Rayleigh bundle whose exponent puts the largest mantissa near full
        scale saturates norm >> 6 and mis-scales d_u by about 3x, and a

@@ -145,7 +145,8 @@ TUSER
        others
    * -
      - [8:1]
-     - ``tag``, the job tag, checked on a beat with sof set
+     - ``tag``, the job tag, on every beat. It is checked on a beat with
+       sof set, and an abort drops beats by it
    * -
      - [16:9]
      - ``exponent`` (signed): the block exponent e_y on the first beat of
@@ -495,7 +496,10 @@ The abort runs in this order:
    cancelled, a half-assembled vector, symbol beat or column of theirs is
    discarded, and every later beat with an aborted job's tag is accepted
    and dropped without being counted in any statistic. Beats of jobs that
-   are not yet accepted are handled as before.
+   are not yet accepted are handled as before. Beats of an aborted job
+   that arrive after ABORT_DONE, when no job is accepted, wait at the port
+   until the next descriptor is accepted and are then dropped as beats of
+   a cancelled tag.
 3. Every unit drops the aborted jobs' state: queued and in-flight REs,
    contexts, preprocessing passes, table write-backs, fills and reorder
    entries. No result of an aborted job reaches the output streams after
@@ -548,8 +552,10 @@ The abort runs in this order:
      - the error record (status 1 or 2) is written in its place in the
        record order. HALTED stays set and ABORT does not clear it
    * - AXI4 error response on a burst that completes during the abort
-     - handled as without the abort (error interrupt, ERROR_INFO, halt);
-       a descriptor read during the abort is discarded in any case
+     - IRQ_STATUS.ERROR, ERROR_INFO and HALTED are set as without the
+       abort. A descriptor read is discarded in any case, so an error on
+       it writes no record and cancels no tag, and DESC_CONS still points
+       at that descriptor
    * - a job whose descriptor was accepted but none of whose input has
        arrived
      - aborted like any other job in flight: record with status 3 and

@@ -14,6 +14,9 @@ module ldg_ctx_seq
 
     input logic [CTX_W-1:0] phase_i,
 
+    input  abort_t abort_i,
+    output logic   abort_idle_o,
+
     input logic [NUM_SLOTS-1:0][ LAYER_W-1:0] layers_m1_i,
     input logic [NUM_SLOTS-1:0][  ITER_W-1:0] iters_m1_i,
     input logic [NUM_SLOTS-1:0]               downlink_i,
@@ -135,12 +138,24 @@ module ldg_ctx_seq
   logic work_downlink;
   pass_t pass_d;
 
+  // Abort. A context of an aborted slot is freed in its phase without a pass, and an aborted
+  // rx queue head is dropped by a PASS_NONE with first set, which pops the lane's rx queue.
+  logic rec_aborted;
+  logic head_aborted;
+  logic retire_ctx;
+  logic drop_head;
+
+  assign rec_aborted = abort_i.slots[rec.slot];
+  assign head_aborted = abort_i.slots[head.slot];
+  assign retire_ctx = own && rec.state != CTX_FREE && rec_aborted;
+
   assign has_credit = credit_q != '0;
-  assign admit = own && rec.state == CTX_FREE && head_ready;
+  assign admit = own && rec.state == CTX_FREE && head_ready && !head_aborted;
   assign pre_go = (!own || rec.state == CTX_FREE) && !admit && pre_valid_q &&
-      filled_i[pre_quarter_q];
-  assign work_pass = own && (admit || rec.state == CTX_BUSY);
-  assign emit_pass = own && rec.state == CTX_DONE;
+      !abort_i.slots[pre_slot_q] && filled_i[pre_quarter_q];
+  assign work_pass = own && (admit || (rec.state == CTX_BUSY && !rec_aborted));
+  assign emit_pass = own && rec.state == CTX_DONE && !rec_aborted;
+  assign drop_head = queue_cnt_q != '0 && head_aborted && !work_pass && !emit_pass && !pre_go;
 
   always_comb begin
     work = rec;
@@ -211,6 +226,14 @@ module ldg_ctx_seq
       pass_d.layer = pre_layer_q;
       pass_d.last = pre_layer_q == layers_m1_i[pre_slot_q];
     end
+    if (retire_ctx) begin
+      write_rec = 1'b1;
+      next_rec.state = CTX_FREE;
+      next_rec.left = '0;
+    end
+    if (drop_head) begin
+      pass_d.first = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -236,7 +259,7 @@ module ldg_ctx_seq
   logic queue_pop;
   logic [QueueCntW-1:0] queue_cnt_d;
 
-  assign queue_pop   = admit;
+  assign queue_pop   = admit || drop_head;
   assign queue_cnt_d = queue_cnt_q + QueueCntW'(push_i) - QueueCntW'(queue_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -283,15 +306,36 @@ module ldg_ctx_seq
       pre_quarter_q <= '0;
       pre_layer_q <= '0;
     end else if (pre_start_i) begin
-      pre_valid_q <= 1'b1;
+      pre_valid_q <= !abort_i.slots[pre_slot_i];
       pre_slot_q <= pre_slot_i;
       pre_quarter_q <= pre_quarter_i;
       pre_layer_q <= '0;
+    end else if (pre_valid_q && abort_i.slots[pre_slot_q]) begin
+      pre_valid_q <= 1'b0;
     end else if (pre_go) begin
       pre_valid_q <= pre_layer_q != layers_m1_i[pre_slot_q];
       pre_layer_q <= pre_layer_q + LAYER_W'(1);
     end
   end
+
+  // State of aborted slots: contexts, queued REs and the bundle in preprocessing
+  logic [NumCtx-1:0] ctx_aborted;
+  logic [QueueDepth-1:0] entry_aborted;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      ctx_aborted[c] = ctx_q[c].state != CTX_FREE && abort_i.slots[ctx_q[c].slot];
+    end
+    for (int unsigned i = 0; i < QueueDepth; i++) begin
+      int unsigned index;
+      index = 32'(queue_rd_q) + i;
+      if (index >= QueueDepth) index -= QueueDepth;
+      entry_aborted[i] = i < 32'(queue_cnt_q) && abort_i.slots[queue_q[index].slot];
+    end
+  end
+
+  assign abort_idle_o = ctx_aborted == '0 && entry_aborted == '0 &&
+      !(pre_valid_q && abort_i.slots[pre_slot_q]);
 
   assign pre_active_o = pre_valid_q;
 
@@ -349,6 +393,31 @@ module ldg_ctx_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_pop_i |-> retire_cnt != '0)
   else $error("ldg_ctx_seq: result popped without an emitted result");
 
+  // Nothing held at all, read by the top level's checks at the end of an abort
+  // verilator lint_off UNUSEDSIGNAL
+  logic seq_empty;
+  // verilator lint_on UNUSEDSIGNAL
+  always_comb begin
+    seq_empty = queue_cnt_q == '0 && !pre_valid_q && 32'(credit_q) == CreditDepth;
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      if (ctx_q[c].state != CTX_FREE) seq_empty = 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !abort_i.active)
+  else $error("ldg_ctx_seq: RE pushed during an abort");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_d.kind != PASS_NONE |-> !abort_i.slots[pass_d.slot])
+  else $error("ldg_ctx_seq: pass issued for an aborted job slot");
+
+  // An aborted context retires in its next phase
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_abort_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        own && ctx_index == CtxIdxW'(c) && ctx_aborted[c] |=> ctx_q[c].state == CTX_FREE)
+    else $error("ldg_ctx_seq: aborted context %0d not retired in its phase", c);
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) pre_start_i |-> !pre_valid_q)
   else $error("ldg_ctx_seq: preprocessing started while another is issuing");
 
@@ -367,7 +436,7 @@ module ldg_ctx_seq
   // A busy context issues in every turn until it emits
   for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        own && ctx_index == CtxIdxW'(c) && ctx_q[c].state != CTX_FREE |->
+        own && ctx_index == CtxIdxW'(c) && ctx_q[c].state != CTX_FREE && !ctx_aborted[c] |->
         pass_d.kind inside {PASS_ITER, PASS_NORM, PASS_EMIT})
     else $error("ldg_ctx_seq: busy context %0d skipped its phase", c);
 

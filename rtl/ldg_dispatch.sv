@@ -5,12 +5,16 @@
 module ldg_dispatch
   import ldg_pkg::*;
 #(
-    parameter ldg_cfg_t CFG = LDG_CFG_DEFAULT
+    parameter ldg_cfg_t CFG = LDG_CFG_DEFAULT,
+    localparam int unsigned CreditRetW = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input job_slots_t job_i,
+
+    input  abort_t abort_i,
+    output logic   abort_idle_o,
 
     input  re_t  re_i,
     input  logic re_valid_i,
@@ -44,7 +48,7 @@ module ldg_dispatch
     output reorder_meta_t meta_o,
     output logic          meta_valid_o,
 
-    input logic credit_i
+    input logic [CreditRetW-1:0] credit_i
 );
 
   localparam int unsigned NumLanes = CFG.num_lanes;
@@ -103,6 +107,14 @@ module ldg_dispatch
     end
   end
 
+  // Abort state of the parts
+  logic admit_idle;
+  logic fillq_idle;
+  logic [NumLanes-1:0] quarters_idle;
+  logic [NumLanes-1:0] ctx_idle;
+
+  assign abort_idle_o = admit_idle && fillq_idle && &quarters_idle && &ctx_idle;
+
   // Admission and preprocessing allocation
   logic          [    BUNDLE_W-1:0] query_bundle;
   logic          [      SLOT_W-1:0] query_slot;
@@ -149,6 +161,8 @@ module ldg_dispatch
       .rst_ni             (rst_ni),
       .job_i              (job_i),
       .job_ok_i           (job_ok_q),
+      .abort_i            (abort_i),
+      .abort_idle_o       (admit_idle),
       .re_i               (re_i),
       .re_valid_i         (re_valid_i),
       .re_ready_o         (re_ready_o),
@@ -197,6 +211,8 @@ module ldg_dispatch
   ) u_fillq (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .abort_slots_i     (abort_i.slots),
+      .abort_idle_o      (fillq_idle),
       .push_i            (fillq_push),
       .push_fill_i       (fillq_fill),
       .push_fill_req_i   (fillq_fill_req),
@@ -225,6 +241,8 @@ module ldg_dispatch
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .job_ok_i        (job_live),
+        .abort_i         (abort_i),
+        .abort_idle_o    (quarters_idle[l]),
         .query_bundle_i  (query_bundle),
         .query_slot_i    (query_slot),
         .hold_o          (hold[l]),
@@ -256,6 +274,8 @@ module ldg_dispatch
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .phase_i         (phase_q),
+        .abort_i         (abort_i),
+        .abort_idle_o    (ctx_idle[l]),
         .layers_m1_i     (layers_m1_q),
         .iters_m1_i      (iters_m1_q),
         .downlink_i      (downlink_q),
@@ -323,6 +343,8 @@ module ldg_dispatch
 
   longint unsigned cycle_q;
   longint unsigned admit_cycle_q[Depth];
+  longint unsigned admit_retry_q[Depth];
+  longint unsigned extra_retry_q[NumLanes];
   logic [Depth-1:0] in_flight_q;
   logic [Depth-1:0] started_q;
   logic [Depth-1:0] emitted_q;
@@ -339,20 +361,28 @@ module ldg_dispatch
       started_q <= '0;
       emitted_q <= '0;
       oldest_q <= '0;
+      for (int unsigned l = 0; l < NumLanes; l++) extra_retry_q[l] <= 0;
     end else begin
       cycle_q <= cycle_q + 1;
-      if (credit_i) begin
-        in_flight_q[oldest_q] <= 1'b0;
-        oldest_q <= oldest_q + SeqIdxW'(1);
+      for (int unsigned i = 0; i < 32'(credit_i); i++) begin
+        in_flight_q[oldest_q+SeqIdxW'(i)] <= 1'b0;
+      end
+      oldest_q <= oldest_q + SeqIdxW'(credit_i);
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (pass_o[l].kind == PASS_EMIT && !pass_o[l].emit)
+          extra_retry_q[l] <= extra_retry_q[l] + 1;
       end
       if (commit) begin
         admit_cycle_q[commit_seq[SeqIdxW-1:0]] <= cycle_q;
+        admit_retry_q[commit_seq[SeqIdxW-1:0]] <= extra_retry_q[commit_lane[LaneIdxW-1:0]];
         in_flight_q[commit_seq[SeqIdxW-1:0]] <= 1'b1;
         started_q[commit_seq[SeqIdxW-1:0]] <= 1'b0;
         emitted_q[commit_seq[SeqIdxW-1:0]] <= 1'b0;
       end
       for (int unsigned l = 0; l < NumLanes; l++) begin
-        if (pass_o[l].first) started_q[pass_o[l].seq[SeqIdxW-1:0]] <= 1'b1;
+        if (pass_o[l].kind == PASS_ITER && pass_o[l].first) begin
+          started_q[pass_o[l].seq[SeqIdxW-1:0]] <= 1'b1;
+        end
         if (pass_o[l].emit) emitted_q[pass_o[l].seq[SeqIdxW-1:0]] <= 1'b1;
       end
     end
@@ -363,9 +393,13 @@ module ldg_dispatch
       logic [SeqIdxW-1:0] seq;
       seq = pass_o[l].seq[SeqIdxW-1:0];
       pass_unknown[l] = $isunknown(pass_o[l].kind);
-      first_late[l] = pass_o[l].first &&
-          cycle_q - admit_cycle_q[seq] > longint'(CFG.admission_bound);
-      first_twice[l] = pass_o[l].first && (started_q[seq] || !in_flight_q[seq]);
+      // Each turn that a finished context waits beyond its first retry delays the lane by one
+      // loop turn, which the bound does not cover.
+      first_late[l] = pass_o[l].kind == PASS_ITER && pass_o[l].first &&
+          cycle_q - admit_cycle_q[seq] > longint'(CFG.admission_bound) +
+          longint'(LOOP_STAGES) * (extra_retry_q[l] - admit_retry_q[seq]);
+      first_twice[l] = pass_o[l].kind == PASS_ITER && pass_o[l].first &&
+          (started_q[seq] || !in_flight_q[seq]);
       emit_twice[l] = pass_o[l].emit &&
           (emitted_q[seq] || !(started_q[seq] || pass_o[l].first) || !in_flight_q[seq]);
     end
@@ -387,8 +421,18 @@ module ldg_dispatch
       commit |-> !in_flight_q[commit_seq[SeqIdxW-1:0]])
   else $error("ldg_dispatch: sequence number reused while in flight");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      credit_i |-> in_flight_q[oldest_q] && emitted_q[oldest_q])
+  logic credit_bad;
+
+  always_comb begin
+    credit_bad = 1'b0;
+    for (int unsigned i = 0; i < 32'(credit_i); i++) begin
+      logic [SeqIdxW-1:0] seq;
+      seq = oldest_q + SeqIdxW'(i);
+      if (!in_flight_q[seq] || !(emitted_q[seq] || abort_i.active)) credit_bad = 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !credit_bad)
   else $error("ldg_dispatch: credit returned for an RE without a result");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -401,9 +445,75 @@ module ldg_dispatch
       fill_req_valid_o |-> 32'(fill_req_o.lane) < NumLanes)
   else $error("ldg_dispatch: fill request for a lane that does not exist");
 
+  // Drain: nothing of an aborted slot is left here within a few loop turns
+  int unsigned abort_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_cycles_q <= 0;
+    end else if (!abort_i.active || abort_idle_o) begin
+      abort_cycles_q <= 0;
+    end else begin
+      abort_cycles_q <= abort_cycles_q + 1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_cycles_q <= 4 * LOOP_STAGES)
+  else $error("ldg_dispatch: abort drain took more than four loop turns");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pre_alloc |-> !pre_active[pre_lane[LaneIdxW-1:0]] && !pre_busy[pre_lane[LaneIdxW-1:0]])
   else $error("ldg_dispatch: second preprocessing in one lane");
+
+  // Ordering of the REs handed to each lane
+  localparam int unsigned OrderDepth = CFG.rx_queue_depth + 1;
+  localparam int unsigned OrderPtrW = $clog2(OrderDepth);
+
+  // Sequence numbers of the REs pushed into each lane's rx queue, in push order. Every first
+  // pass pops one, and an ITER first pass must carry the one it pops.
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_order_check
+    logic [SEQ_W-1:0] order_seq_q[OrderDepth];
+    logic [OrderPtrW-1:0] order_read_q;
+    logic [OrderPtrW-1:0] order_write_q;
+    logic [OrderPtrW:0] order_count_q;
+    logic order_push;
+    logic order_pop;
+
+    assign order_push = commit && commit_lane == LANE_W'(l);
+    assign order_pop  = pass_o[l].first;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        order_read_q  <= '0;
+        order_write_q <= '0;
+        order_count_q <= '0;
+      end else begin
+        order_count_q <= order_count_q + (OrderPtrW + 1)'(order_push) -
+            (OrderPtrW + 1)'(order_pop && order_count_q != '0);
+        if (order_push) begin
+          order_seq_q[order_write_q] <= commit_seq;
+          order_write_q <= (32'(order_write_q) == OrderDepth - 1) ? '0 :
+              order_write_q + OrderPtrW'(1);
+        end
+        if (order_pop && order_count_q != '0) begin
+          order_read_q <= (32'(order_read_q) == OrderDepth - 1) ? '0 : order_read_q + OrderPtrW'(1);
+        end
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) order_pop |-> order_count_q != '0)
+    else $error("ldg_dispatch: lane %0d first pass without an RE in its rx queue", l);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        order_pop && pass_o[l].kind == PASS_ITER |-> pass_o[l].seq == order_seq_q[order_read_q])
+    else
+      $error(
+          "ldg_dispatch: lane %0d first pass of sequence %0d, but its rx queue head is %0d",
+          l,
+          pass_o[l].seq,
+          order_seq_q[order_read_q]
+      );
+  end
 `endif
 
 endmodule

@@ -8,13 +8,17 @@ module ldg_dispatch_admit
     parameter ldg_cfg_t CFG = LDG_CFG_DEFAULT,
     localparam int unsigned SpareW = $clog2(CFG.num_contexts + CFG.rx_queue_depth + 4) + 1,
     localparam int unsigned FillqDepth = 4,
-    localparam int unsigned FillqCntW = $clog2(FillqDepth + 1)
+    localparam int unsigned FillqCntW = $clog2(FillqDepth + 1),
+    localparam int unsigned CreditRetW = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input job_slots_t                 job_i,
     input logic       [NUM_SLOTS-1:0] job_ok_i,
+
+    input  abort_t abort_i,
+    output logic   abort_idle_o,
 
     input  re_t  re_i,
     input  logic re_valid_i,
@@ -64,9 +68,9 @@ module ldg_dispatch_admit
     output logic                          fillq_close_o,
     output bundle_event_t                 fillq_close_event_o,
 
-    output reorder_meta_t meta_o,
-    output logic          meta_valid_o,
-    input  logic          credit_i
+    output reorder_meta_t                  meta_o,
+    output logic                           meta_valid_o,
+    input  logic          [CreditRetW-1:0] credit_i
 );
 
   localparam int unsigned NumLanes = CFG.num_lanes;
@@ -171,7 +175,7 @@ module ldg_dispatch_admit
       ready_map_q <= '0;
     end else begin
       for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-        if (!job_i[s].valid) begin
+        if (!job_i[s].valid || abort_i.slots[s]) begin
           ready_map_q[s] <= '0;
         end else if (ready_valid_i && ready_i.slot == SLOT_W'(s)) begin
           ready_map_q[s][ready_i.bundle[BundleIdxW-1:0]] <= 1'b1;
@@ -248,6 +252,7 @@ module ldg_dispatch_admit
   logic pre_any;
   logic [LANE_W-1:0] pre_lane;
   logic pre_fire;
+  logic pre_drop;
 
   assign commit = re_valid_i && re_ready_o;
   assign pre_urgent = 32'(pre_wait_q) >= PreUrgentCycles;
@@ -271,7 +276,8 @@ module ldg_dispatch_admit
     end
   end
 
-  assign pre_fire = pre_valid_q && pre_any && fillq_count_i == '0 && !commit;
+  assign pre_drop = pre_valid_q && abort_i.slots[pre_event_q.slot];
+  assign pre_fire = pre_valid_q && pre_any && fillq_count_i == '0 && !commit && !abort_i.active;
 
   assign written_ready_o = !pre_valid_q;
   assign pre_alloc_o = pre_fire;
@@ -289,15 +295,15 @@ module ldg_dispatch_admit
       pre_wait_q <= '0;
     end else begin
       if (written_valid_i && written_ready_o) begin
-        pre_valid_q <= 1'b1;
+        pre_valid_q <= !abort_i.slots[written_i.slot];
         pre_event_q <= written_i;
-      end else if (pre_fire) begin
+      end else if (pre_fire || pre_drop) begin
         pre_valid_q <= 1'b0;
       end
       if (pre_fire) begin
         pre_rr_q <= (32'(pre_lane) == NumLanes - 1) ? '0 : pre_lane + LANE_W'(1);
       end
-      if (!pre_valid_q || pre_fire) begin
+      if (!pre_valid_q || pre_fire || pre_drop) begin
         pre_wait_q <= '0;
       end else if (!pre_urgent) begin
         pre_wait_q <= pre_wait_q + PreWaitW'(1);
@@ -316,18 +322,24 @@ module ldg_dispatch_admit
       (pair_q[slot_q] ? pair_quarter_i[best_lane[LaneIdxW-1:0]] :
        single_quarter_i[best_lane[LaneIdxW-1:0]]);
 
-  assign plan_ok = job_ok_i[slot_q] && !slot_spent_q[slot_q] &&
+  assign plan_ok = !abort_i.active && job_ok_i[slot_q] && !slot_spent_q[slot_q] &&
       ready_map_q[slot_q][bundle_q[BundleIdxW-1:0]] && best_any && credit_cnt_q != '0 &&
       32'(fillq_count_i) < FillqDepth && !(pre_urgent && !best_hold) && !pre_fire && !commit;
 
+  // The plan is registered, so an abort also gates it directly to keep REs out from its first
+  // cycle on.
+  logic plan_ready_q;
+
+  assign re_ready_o = plan_ready_q && !abort_i.active;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      re_ready_o <= 1'b0;
+      plan_ready_q <= 1'b0;
       plan_lane_q <= '0;
       plan_quarter_q <= '0;
       plan_alloc_q <= 1'b0;
     end else begin
-      re_ready_o <= plan_ok;
+      plan_ready_q <= plan_ok;
       if (plan_ok) begin
         plan_lane_q <= best_lane;
         plan_quarter_q <= plan_quarter;
@@ -346,6 +358,34 @@ module ldg_dispatch_admit
   assign commit_slot_o = slot_q;
   assign commit_bundle_o = bundle_q;
 
+  // At the start of an abort the position skips every aborted job that has not taken its last
+  // RE. Such jobs were loaded in slot order from slot_q on, and the job engine loads the next
+  // job into the slot after them.
+  localparam int unsigned SkipW = $clog2(NUM_SLOTS + 1);
+
+  logic abort_active_q;
+  logic abort_start;
+  logic [SkipW-1:0] abort_skip;
+  logic [SLOT_W-1:0] abort_slot;
+
+  assign abort_start = abort_i.active && !abort_active_q;
+
+  always_comb begin
+    abort_skip = '0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      abort_skip = abort_skip + SkipW'(abort_i.slots[s] && !slot_spent_q[s]);
+    end
+    abort_slot = slot_q + SLOT_W'(abort_skip);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_active_q <= 1'b0;
+    end else begin
+      abort_active_q <= abort_i.active;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_q <= '0;
@@ -353,6 +393,13 @@ module ldg_dispatch_admit
       bundle_index_q <= '0;
       position_q <= '0;
       bundle_q <= '0;
+      subcarrier_q <= '0;
+    end else if (abort_start) begin
+      slot_q <= abort_slot;
+      symbol_q <= '0;
+      bundle_index_q <= '0;
+      position_q <= '0;
+      bundle_q <= first_bundle_q[abort_slot];
       subcarrier_q <= '0;
     end else if (commit) begin
       subcarrier_q <= end_of_symbol ? '0 : subcarrier_q + SUBC_W'(1);
@@ -411,6 +458,11 @@ module ldg_dispatch_admit
     end
   end
 
+  // Nothing of an aborted slot may wait here: the preprocessing request or the metadata of the
+  // last RE accepted before the abort
+  assign abort_idle_o = !(pre_valid_q && abort_i.slots[pre_event_q.slot]) &&
+      !(meta_valid_o && abort_i.slots[meta_o.slot]);
+
   // Fill and close requests
   assign fillq_push_o = (commit && (plan_alloc_q || last_symbol && last_in_bundle)) || pre_fire;
   assign fillq_fill_o = (commit && plan_alloc_q) || pre_fire;
@@ -435,15 +487,16 @@ module ldg_dispatch_admit
 `ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      re_valid_i && !re_ready_o |=> re_valid_i && $stable(
+      re_valid_i && !re_ready_o |=> abort_i.active || (re_valid_i && $stable(
       re_i
-  ))
+  )))
   else $error("ldg_dispatch_admit: RE changed or withdrawn before it was accepted");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      written_valid_i && !written_ready_o |=> written_valid_i && $stable(
+      written_valid_i && !written_ready_o |=> abort_i.active ||
+      (written_valid_i && $stable(
       written_i
-  ))
+  )))
   else $error("ldg_dispatch_admit: written event changed before it was accepted");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -461,6 +514,15 @@ module ldg_dispatch_admit
       commit |-> re_i.first_of_job == first_of_job && re_i.last_of_symbol == end_of_symbol &&
       re_i.last_of_job == end_of_job)
   else $error("ldg_dispatch_admit: RE framing flags differ from the job's shape");
+
+  // Every credit home and nothing waiting, read by the top level's checks at the end of an abort
+  // verilator lint_off UNUSEDSIGNAL
+  logic admit_empty;
+  // verilator lint_on UNUSEDSIGNAL
+  assign admit_empty = 32'(credit_cnt_q) == CFG.reorder_depth && !pre_valid_q && !meta_valid_o;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !((commit || pre_fire) && abort_i.active))
+  else $error("ldg_dispatch_admit: RE or preprocessing allocated during an abort");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> credit_cnt_q != '0)
   else $error("ldg_dispatch_admit: RE accepted without a reorder credit");

@@ -11,6 +11,9 @@ module ldg_dispatch_fillq
     input logic clk_i,
     input logic rst_ni,
 
+    input  logic [NUM_SLOTS-1:0] abort_slots_i,
+    output logic                 abort_idle_o,
+
     input logic          push_i,
     input logic          push_fill_i,
     input fill_req_t     push_fill_req_i,
@@ -44,13 +47,37 @@ module ldg_dispatch_fillq
   entry_t head;
   logic fill_sent;
   logic pop;
+  logic head_aborted;
+  logic close_go;
+
+  // An entry of an aborted slot leaves the head unsent, its fill withdrawn if offered
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [SLOT_W-1:0] entry_slot(entry_t entry);
+    return entry.fill ? entry.fill_req.slot : entry.close_event.slot;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   assign head = entry_q[rd_q];
+  assign head_aborted = count_q != '0 && abort_slots_i[entry_slot(head)];
   assign fill_req_o = head.fill_req;
-  assign fill_req_valid_o = count_q != '0 && head.fill;
+  assign fill_req_valid_o = count_q != '0 && head.fill && !head_aborted;
   assign fill_sent = fill_req_valid_o && fill_req_ready_i;
-  assign pop = count_q != '0 && ((fill_sent && !head.close) || !head.fill);
+  assign pop = count_q != '0 && (head_aborted || (fill_sent && !head.close) || !head.fill);
+  assign close_go = pop && head.close && !head_aborted;
   assign count_o = count_q;
+
+  logic [DEPTH-1:0] entry_aborted;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      int unsigned index;
+      index = 32'(rd_q) + i;
+      if (index >= DEPTH) index -= DEPTH;
+      entry_aborted[i] = i < 32'(count_q) && abort_slots_i[entry_slot(entry_q[index])];
+    end
+  end
+
+  assign abort_idle_o = entry_aborted == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -64,8 +91,8 @@ module ldg_dispatch_fillq
       end
     end else begin
       count_q <= count_q + CntW'(push_i) - CntW'(pop);
-      close_valid_o <= pop && head.close;
-      if (pop && head.close) begin
+      close_valid_o <= close_go;
+      if (close_go) begin
         close_o <= head.close_event;
       end
       if (fill_sent) begin
@@ -88,6 +115,12 @@ module ldg_dispatch_fillq
 
 `ifndef SYNTHESIS
   // Assertions
+  // Nothing queued, read by the top level's checks at the end of an abort
+  // verilator lint_off UNUSEDSIGNAL
+  logic fillq_empty;
+  // verilator lint_on UNUSEDSIGNAL
+  assign fillq_empty = count_q == '0;
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> 32'(count_q) < DEPTH)
   else $error("ldg_dispatch_fillq: push into a full queue");
 
@@ -95,9 +128,10 @@ module ldg_dispatch_fillq
   else $error("ldg_dispatch_fillq: empty entry pushed");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_req_valid_o && !fill_req_ready_i |=> fill_req_valid_o && $stable(
+      fill_req_valid_o && !fill_req_ready_i |=> abort_slots_i[fill_req_o.slot] ||
+      (fill_req_valid_o && $stable(
       fill_req_o
-  ))
+  )))
   else $error("ldg_dispatch_fillq: fill request changed before it was accepted");
 `endif
 

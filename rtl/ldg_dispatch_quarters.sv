@@ -13,6 +13,9 @@ module ldg_dispatch_quarters
 
     input logic [NUM_SLOTS-1:0] job_ok_i,
 
+    input  abort_t abort_i,
+    output logic   abort_idle_o,
+
     input  logic [ BUNDLE_W-1:0] query_bundle_i,
     input  logic [   SLOT_W-1:0] query_slot_i,
     output logic                 hold_o,
@@ -160,6 +163,17 @@ module ldg_dispatch_quarters
     end
   end
 
+  // Quarters of aborted job slots
+  logic [NUM_QUARTERS-1:0] quarter_aborted;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUARTERS; q++) begin
+      quarter_aborted[q] = quarter_q[q].state != QUARTER_FREE && abort_i.slots[quarter_q[q].slot];
+    end
+  end
+
+  assign abort_idle_o = quarter_aborted == '0;
+
   // Record updates
   quarter_t quarter_d[NUM_QUARTERS];
 
@@ -177,7 +191,8 @@ module ldg_dispatch_quarters
         quarter_d[q].table_valid = 1'b1;
       end
 
-      if (fill_done && (fill_i.quarter == QUARTER_W'(q) ||
+      if (fill_done && quarter_q[q].state == QUARTER_FILLING &&
+          (fill_i.quarter == QUARTER_W'(q) ||
                         (quarter_q[q].upper && q > 0 && fill_i.quarter == QUARTER_W'(q - 1)))) begin
         quarter_d[q].state = QUARTER_RESIDENT;
       end
@@ -205,6 +220,14 @@ module ldg_dispatch_quarters
             users: (alloc_pre_i || upper_hit[q]) ? '0 : UserW'(1)
         };
       end else if (alloc_i && broken[q]) begin
+        quarter_d[q] = '0;
+      end
+    end
+
+    // An aborted job's quarters are freed at once. Its fills and preprocessing may still write
+    // them, but nothing is allocated before the abort ends and every lane is idle by then.
+    for (int unsigned q = 0; q < NUM_QUARTERS; q++) begin
+      if (quarter_aborted[q]) begin
         quarter_d[q] = '0;
       end
     end
@@ -239,12 +262,15 @@ module ldg_dispatch_quarters
       alloc_i && alloc_pair_i |-> !alloc_quarter_i[0] && idle[alloc_quarter_i+1])
   else $error("ldg_dispatch_quarters: lane %0d pair taken while in use", LANE);
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !((alloc_i || use_i) && abort_i.active))
+  else $error("ldg_dispatch_quarters: lane %0d quarter allocated or used during an abort", LANE);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(alloc_i && use_i))
   else $error("ldg_dispatch_quarters: allocation and use in one cycle");
 
   for (genvar q = 0; q < NUM_QUARTERS; q++) begin : gen_quarter_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        fill_target[q] |-> quarter_q[q].state == QUARTER_FILLING && !quarter_q[q].upper &&
+        fill_target[q] && !abort_i.slots[fill_i.slot] |-> quarter_q[q].state == QUARTER_FILLING && !quarter_q[q].upper &&
         quarter_q[q].bundle == fill_i.bundle && quarter_q[q].slot == fill_i.slot)
     else
       $error("ldg_dispatch_quarters: lane %0d fill into quarter %0d not waiting for it", LANE, q);
@@ -261,6 +287,19 @@ module ldg_dispatch_quarters
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         use_i && use_quarter_i == QUARTER_W'(q) |-> !(&quarter_q[q].users))
     else $error("ldg_dispatch_quarters: lane %0d user count of quarter %0d overflows", LANE, q);
+  end
+
+  // No quarter in use, read by the top level's checks at the end of an abort
+  // verilator lint_off UNUSEDSIGNAL
+  logic quarters_empty;
+  // verilator lint_on UNUSEDSIGNAL
+  always_comb begin
+    quarters_empty = 1'b1;
+    for (int unsigned q = 0; q < NUM_QUARTERS; q++) begin
+      if (quarter_q[q].users != '0 || quarter_q[q].pre || quarter_q[q].state == QUARTER_FILLING) begin
+        quarters_empty = 1'b0;
+      end
+    end
   end
 
   logic [NUM_QUARTERS-1:0] pre_held;

@@ -12,6 +12,11 @@ module ldg_lane
     input  logic                      rst_ni,
     input  logic         [LANE_W-1:0] lane_id_i,
     input  job_slots_t                job_i,
+    // Only the slot bits matter here, because every pass and entry carries its slot.
+    // verilator lint_off UNUSEDSIGNAL
+    input  abort_t                    abort_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                      abort_idle_o,
     input  pass_t                     pass_i,
     input  logic                      rx_push_i,
     input  column_t                   rx_data_i,
@@ -21,7 +26,8 @@ module ldg_lane
     output table_write_t              table_wr_o,
     output logic                      result_valid_o,
     input  logic                      result_ready_i,
-    output result_t                   result_o
+    output result_t                   result_o,
+    output logic                      result_drop_o
 );
 
   // Loop stages of the units
@@ -132,8 +138,9 @@ module ldg_lane
       .wr_data_i(fill_i.data)
   );
 
-  // Rx queue
+  // Rx queue. A PASS_NONE with first set drops the head of an aborted RE.
   column_t rx_head;
+  logic rx_empty;
 
   ldg_lane_rx_queue #(
       .CFG(CFG)
@@ -142,8 +149,9 @@ module ldg_lane
       .rst_ni     (rst_ni),
       .push_i     (rx_push_i),
       .push_data_i(rx_data_i),
-      .pop_i      (tag[0].kind == PASS_ITER && tag[0].first),
-      .head_o     (rx_head)
+      .pop_i      (tag[0].kind inside {PASS_ITER, PASS_NONE} && tag[0].first),
+      .head_o     (rx_head),
+      .empty_o    (rx_empty)
   );
 
   // Loop entry and the first pass of an RE
@@ -428,11 +436,15 @@ module ldg_lane
     end
   end
 
-  // Table write-back of a preprocessed bundle, one outstanding
+  // Table write-back of a preprocessed bundle, one outstanding. The write-back of an aborted
+  // slot is withdrawn, because the buffer frees the bundle anyway.
   logic table_pending_q;
   logic [QUARTER_W-1:0] table_quarter_q;
   logic [LAYER_CNT_W-1:0] table_zero_q;
   logic [LAYER_CNT_W-1:0] table_layers;
+  logic table_aborted;
+
+  assign table_aborted = abort_i.slots[meta_q[table_quarter_q].slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -440,10 +452,10 @@ module ldg_lane
       table_quarter_q <= '0;
       table_zero_q    <= '0;
     end else if (pre_done) begin
-      table_pending_q <= 1'b1;
+      table_pending_q <= !abort_i.slots[meta_q[pre_quarter].slot];
       table_quarter_q <= pre_quarter;
       table_zero_q    <= pre_zero_count;
-    end else if (table_wr_ready_i) begin
+    end else if (table_wr_ready_i || table_aborted) begin
       table_pending_q <= 1'b0;
     end
   end
@@ -462,15 +474,20 @@ module ldg_lane
     end
   end
 
-  assign table_wr_valid_o = table_pending_q;
+  assign table_wr_valid_o = table_pending_q && !table_aborted;
 
   // Results
+  logic result_empty;
+
   ldg_lane_result #(
       .CFG(CFG)
   ) u_result (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .job_i          (job_i),
+      .abort_slots_i  (abort_i.slots),
+      .empty_o        (result_empty),
+      .drop_o         (result_drop_o),
       .table_i        (table_q),
       .start_kind_i   (tag[0].kind),
       .start_emit_i   (tag[0].emit),
@@ -491,6 +508,20 @@ module ldg_lane
       .result_ready_i (result_ready_i),
       .result_o       (result_o)
   );
+
+  // Abort. Passes of an aborted slot run out of the loop, the write-back is withdrawn and the
+  // result FIFO drops their results. The lane is idle for the abort once none of them is left
+  // and its rx queue, post-path and result FIFO are empty.
+  logic [TagStages:0] tag_aborted;
+
+  always_comb begin
+    for (int unsigned k = 0; k <= TagStages; k++) begin
+      tag_aborted[k] = tag[k].kind != PASS_NONE && abort_i.slots[tag[k].slot];
+    end
+  end
+
+  assign abort_idle_o = tag_aborted == '0 && post_busy == '0 && !table_pending_q && result_empty &&
+      rx_empty && !rx_push_i;
 
 `ifndef SYNTHESIS
   // Quarters read by passes entering the loop, preprocessing in flight or the pending write-back
@@ -594,9 +625,10 @@ module ldg_lane
   else $error("ldg_lane: second table write-back while one is outstanding");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_wr_valid_o && !table_wr_ready_i |=> table_wr_valid_o && $stable(
+      table_wr_valid_o && !table_wr_ready_i |=> table_aborted ||
+      (table_wr_valid_o && $stable(
       table_wr_o
-  ))
+  )))
   else $error("ldg_lane: table write-back changed while waiting for ready");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

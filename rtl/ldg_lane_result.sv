@@ -11,6 +11,9 @@ module ldg_lane_result
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  job_slots_t                      job_i,
+    input  logic         [   NUM_SLOTS-1:0] abort_slots_i,
+    output logic                            empty_o,
+    output logic                            drop_o,
     input  layer_entry_t [  STORE_COLS-1:0] table_i,
     input  pass_e                           start_kind_i,
     input  logic                            start_emit_i,
@@ -52,10 +55,17 @@ module ldg_lane_result
   demap_vec_t demap_head;
   logic demap_valid;
   logic pop;
+  logic head_valid;
+  logic head_aborted;
+  result_t result_head;
 
+  // A result of an aborted slot at the head leaves without being offered
   assign emit_start   = start_emit_i && start_kind_i inside {PASS_ITER, PASS_NORM, PASS_EMIT};
   assign start_layers = job_i[start_slot_i].layers;
-  assign pop          = result_valid_o && result_ready_i;
+  assign head_aborted = head_valid && abort_slots_i[result_head.slot];
+  assign drop_o       = head_aborted;
+  assign pop          = (result_valid_o && result_ready_i) || head_aborted;
+  assign empty_o      = !head_valid && !demap_valid;
 
   always_comb begin
     demap_start = '0;
@@ -104,7 +114,6 @@ module ldg_lane_result
   down_payload_t down_payload;
   isqrt_t isqrt_result;
   result_t result_new;
-  result_t result_head;
   up_payload_t demap_payload;
 
   assign emit_done    = emit_i && kind_i inside {PASS_ITER, PASS_NORM, PASS_EMIT};
@@ -140,10 +149,12 @@ module ldg_lane_result
       .rst_ni     (rst_ni),
       .push_i     (emit_done),
       .push_data_i(result_new),
-      .valid_o    (result_valid_o),
-      .ready_i    (result_ready_i),
+      .valid_o    (head_valid),
+      .ready_i    (pop),
       .data_o     (result_head)
   );
+
+  assign result_valid_o = head_valid && !head_aborted;
 
   // Downlink results carry zero demapper parameters, so the two parts merge by OR
   always_comb begin
@@ -161,7 +172,7 @@ module ldg_lane_result
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit_done |-> !$isunknown(result_new))
   else $error("ldg_lane_result: unknown bits in a result");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |-> demap_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid |-> demap_valid)
   else $error("ldg_lane_result: result without its demapper parameters");
 `endif
 

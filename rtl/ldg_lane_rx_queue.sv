@@ -11,7 +11,8 @@ module ldg_lane_rx_queue
     input  logic    push_i,
     input  column_t push_data_i,
     input  logic    pop_i,
-    output column_t head_o
+    output column_t head_o,
+    output logic    empty_o
 );
 
   localparam int unsigned Depth = CFG.rx_queue_depth;
@@ -33,6 +34,8 @@ module ldg_lane_rx_queue
       .read_ptr_o (read_ptr),
       .count_o    (count)
   );
+
+  assign empty_o = count == '0;
 
   ldg_ram_1r1w #(
       .WIDTH(COLUMN_W),

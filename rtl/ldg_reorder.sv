@@ -1,14 +1,23 @@
 // Reorder buffer. Results sit by sequence number in two banks chosen by the low bit, each a
 // one-read one-write RAM with its own write port, so two lanes can write per cycle and lanes
 // that want the same bank are served round robin. The reader releases the head entry once it is
-// written, through a two-entry output buffer, and returns one credit per release.
+// written, through a two-entry output buffer, and returns one credit per release. During an
+// abort the head skips entries of aborted slots two at a time, and the output buffer drops
+// them, each returning its credit.
 module ldg_reorder
   import ldg_pkg::*;
 #(
-    parameter ldg_cfg_t CFG = LDG_CFG_DEFAULT
+    parameter ldg_cfg_t CFG = LDG_CFG_DEFAULT,
+    localparam int unsigned CreditRetW = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    // Only the slot bits matter here, because every entry carries its slot.
+    // verilator lint_off UNUSEDSIGNAL
+    input  abort_t abort_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic   abort_idle_o,
 
     input  result_t res_i      [CFG.num_lanes],
     input  logic    res_valid_i[CFG.num_lanes],
@@ -21,7 +30,7 @@ module ldg_reorder
     output logic     rel_valid_o,
     input  logic     rel_ready_i,
 
-    output logic credit_o
+    output logic [CreditRetW-1:0] credit_o
 );
 
   localparam int unsigned NumLanes = CFG.num_lanes;
@@ -58,10 +67,20 @@ module ldg_reorder
   logic [PAYLOAD_W-1:0] bank_wdata[NumBanks];
   logic [IdxW-1:0] bank_seq[NumBanks];
 
+  // Results of aborted slots are taken and dropped
+  logic [NumLanes-1:0] res_aborted;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      res_aborted[l] = abort_i.slots[res_i[l].slot];
+    end
+  end
+
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       for (int unsigned l = 0; l < NumLanes; l++) begin
         bank_req[b][l] = res_valid_i[l] && res_i[l].seq[0] == 1'(b);
+        if (res_aborted[l]) bank_req[b][l] = 1'b0;
       end
     end
   end
@@ -102,7 +121,7 @@ module ldg_reorder
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      res_ready_o[l] = bank_grant[0][l] || bank_grant[1][l];
+      res_ready_o[l] = bank_grant[0][l] || bank_grant[1][l] || (res_valid_i[l] && res_aborted[l]);
     end
   end
 
@@ -120,9 +139,22 @@ module ldg_reorder
   logic rel_fire;
   logic read_issue;
 
+  // Aborted entries at the head and in the output buffer
+  logic [IdxW-1:0] head_next;
+  logic skip_head;
+  logic skip_next;
+  logic out_drop;
+  logic out_pop;
+
+  assign head_next = head_q + IdxW'(1);
+  assign skip_head = admitted_q[head_q] && abort_i.slots[side_q[head_q].slot];
+  assign skip_next = skip_head && admitted_q[head_next] && abort_i.slots[side_q[head_next].slot];
+  assign out_drop = out_cnt_q != '0 && abort_i.slots[out_q[out_rd_q].slot];
+  assign out_pop = rel_fire || out_drop;
+
   assign rel_fire = rel_valid_o && rel_ready_i;
-  assign read_issue = written_q[head_q] &&
-      (32'(out_cnt_q) + 32'(read_valid_q) < OutDepth + 32'(rel_fire));
+  assign read_issue = written_q[head_q] && !skip_head &&
+      (32'(out_cnt_q) + 32'(read_valid_q) < OutDepth + 32'(out_pop));
 
   for (genvar b = 0; b < NumBanks; b++) begin : gen_ram
     ldg_ram_1r1w #(
@@ -160,7 +192,16 @@ module ldg_reorder
         admitted_q[head_q] <= 1'b0;
         read_side_q <= side_q[head_q];
         read_bank_q <= head_q[0];
-        head_q <= head_q + IdxW'(1);
+        head_q <= head_next;
+      end
+      if (skip_head) begin
+        written_q[head_q] <= 1'b0;
+        admitted_q[head_q] <= 1'b0;
+        head_q <= skip_next ? head_q + IdxW'(2) : head_next;
+      end
+      if (skip_next) begin
+        written_q[head_next]  <= 1'b0;
+        admitted_q[head_next] <= 1'b0;
       end
     end
   end
@@ -182,12 +223,12 @@ module ldg_reorder
       out_rd_q  <= 1'b0;
       out_wr_q  <= 1'b0;
       out_cnt_q <= '0;
-      credit_o  <= 1'b0;
+      credit_o  <= '0;
     end else begin
-      out_cnt_q <= out_cnt_q + 2'(read_valid_q) - 2'(rel_fire);
+      out_cnt_q <= out_cnt_q + 2'(read_valid_q) - 2'(out_pop);
       if (read_valid_q) out_wr_q <= !out_wr_q;
-      if (rel_fire) out_rd_q <= !out_rd_q;
-      credit_o <= rel_fire;
+      if (out_pop) out_rd_q <= !out_rd_q;
+      credit_o <= CreditRetW'(out_pop) + CreditRetW'(skip_head) + CreditRetW'(skip_next);
     end
   end
 
@@ -204,7 +245,22 @@ module ldg_reorder
   end
 
   assign rel_o = out_q[out_rd_q];
-  assign rel_valid_o = out_cnt_q != '0;
+  assign rel_valid_o = out_cnt_q != '0 && !abort_i.slots[rel_o.slot];
+
+  // Entries of aborted slots still held, and credits not yet returned
+  logic [Depth-1:0] entry_aborted;
+  logic out_aborted;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      entry_aborted[i] = admitted_q[i] && abort_i.slots[side_q[i].slot];
+    end
+    out_aborted = (out_cnt_q != '0 && abort_i.slots[out_q[out_rd_q].slot]) ||
+        (out_cnt_q == 2'd2 && abort_i.slots[out_q[!out_rd_q].slot]) ||
+        (read_valid_q && abort_i.slots[read_side_q.slot]);
+  end
+
+  assign abort_idle_o = entry_aborted == '0 && !out_aborted && credit_o == '0;
 
 `ifndef SYNTHESIS
   // Assertions
@@ -221,11 +277,12 @@ module ldg_reorder
     for (int unsigned l = 0; l < NumLanes; l++) begin
       logic [IdxW-1:0] seq;
       seq = res_i[l].seq[IdxW-1:0];
-      write_unexpected[l] = res_valid_i[l] && res_ready_o[l] &&
+      write_unexpected[l] = res_valid_i[l] && res_ready_o[l] && !res_aborted[l] &&
           (written_q[seq] || !admitted_q[seq]);
-      slot_mismatch[l] = res_valid_i[l] && res_ready_o[l] && admitted_q[seq] &&
+      slot_mismatch[l] = res_valid_i[l] && res_ready_o[l] && !res_aborted[l] && admitted_q[seq] &&
           side_q[seq].slot != res_i[l].slot;
-      unstable[l] = valid_q[l] && !ready_q[l] && (!res_valid_i[l] || res_i[l] != res_q[l]);
+      unstable[l] = valid_q[l] && !ready_q[l] && (!res_valid_i[l] || res_i[l] != res_q[l]) &&
+          !abort_i.slots[res_q[l].slot];
     end
   end
 
@@ -242,9 +299,17 @@ module ldg_reorder
         res_q[l]   <= res_i[l];
       end
       admitted_cnt_q <= admitted_cnt_q + longint'(meta_valid_i);
-      released_cnt_q <= released_cnt_q + longint'(rel_fire);
+      released_cnt_q <= released_cnt_q + longint'(out_pop) + longint'(skip_head) +
+          longint'(skip_next);
     end
   end
+
+  // No entry held, read by the top level's checks at the end of an abort
+  // verilator lint_off UNUSEDSIGNAL
+  logic reorder_empty;
+  // verilator lint_on UNUSEDSIGNAL
+  assign reorder_empty = admitted_q == '0 && written_q == '0 && out_cnt_q == '0 && !read_valid_q &&
+      credit_o == '0;
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_unexpected == '0)
   else $error("ldg_reorder: result for a sequence number not admitted or already written");
@@ -264,13 +329,18 @@ module ldg_reorder
     else $error("ldg_reorder: bank %0d written with the other bank's sequence number", b);
   end
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rel_valid_o |-> !abort_i.slots[rel_o.slot])
+  else $error("ldg_reorder: release of an aborted slot");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(out_cnt_q) <= OutDepth)
   else $error("ldg_reorder: output buffer overflow");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rel_valid_o && !rel_ready_i |=> rel_valid_o && $stable(
+      rel_valid_o && !rel_ready_i |=> abort_i.slots[rel_o.slot] ||
+      (rel_valid_o && $stable(
       rel_o
-  ))
+  )))
   else $error("ldg_reorder: release changed before it was taken");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) released_cnt_q <= admitted_cnt_q)
@@ -279,6 +349,107 @@ module ldg_reorder
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       admitted_cnt_q - released_cnt_q <= longint'(Depth))
   else $error("ldg_reorder: more entries in use than the depth");
+
+  // Ordering of the released REs
+  typedef enum logic [1:0] {
+    ORDER_FREE,
+    ORDER_OPEN,
+    ORDER_DROPPED
+  } order_entry_e;
+
+  // Every admitted RE, in admission order from order_oldest_q. An abort drops the REs of its slots.
+  order_entry_e order_state_q[Depth];
+  logic [Depth-1:0] order_taken_q;
+  reorder_meta_t order_meta_q[Depth];
+  logic [PAYLOAD_W-1:0] order_payload_q[Depth];
+  logic [IdxW-1:0] order_oldest_q;
+
+  logic [IdxW-1:0] order_expect;
+  logic [NumLanes-1:0] order_take;
+  logic [NumLanes-1:0] order_take_bad;
+  logic order_release_bad;
+
+  // The release must be the oldest RE that was not dropped
+  logic [IdxW:0] order_skip;  // dropped REs ahead of it
+
+  always_comb begin
+    logic stop;
+    order_skip = '0;
+    stop = 1'b0;
+    for (int unsigned step = 0; step < Depth; step++) begin
+      if (!stop && order_state_q[order_oldest_q+IdxW'(step)] == ORDER_DROPPED)
+        order_skip = order_skip + 1'b1;
+      else stop = 1'b1;
+    end
+    order_expect = order_oldest_q + IdxW'(order_skip);
+    order_release_bad = order_state_q[order_expect] != ORDER_OPEN ||
+        !order_taken_q[order_expect] || rel_o.payload != order_payload_q[order_expect] ||
+        rel_o.slot != order_meta_q[order_expect].slot ||
+        rel_o.first_of_job != order_meta_q[order_expect].first_of_job ||
+        rel_o.last_of_symbol != order_meta_q[order_expect].last_of_symbol ||
+        rel_o.last_of_job != order_meta_q[order_expect].last_of_job;
+  end
+
+  // Each admitted RE's result is taken exactly once
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      logic [IdxW-1:0] index;
+      index = res_i[l].seq[IdxW-1:0];
+      order_take[l] = res_valid_i[l] && res_ready_o[l] && !abort_i.slots[res_i[l].slot];
+      order_take_bad[l] = order_take[l] &&
+          (order_state_q[index] != ORDER_OPEN || order_taken_q[index] ||
+           order_meta_q[index].slot != res_i[l].slot);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < Depth; i++) order_state_q[i] <= ORDER_FREE;
+      order_taken_q  <= '0;
+      order_oldest_q <= '0;
+    end else begin
+      // Dropped REs ahead of the oldest live one leave, then the released one
+      for (int unsigned i = 0; i < Depth; i++) begin
+        logic [IdxW-1:0] distance;
+        distance = IdxW'(i) - order_oldest_q;
+        if ((IdxW + 1)'(distance) < order_skip) order_state_q[i] <= ORDER_FREE;
+      end
+      if (rel_fire) begin
+        order_state_q[order_expect] <= ORDER_FREE;
+        order_oldest_q <= order_expect + IdxW'(1);
+      end else begin
+        order_oldest_q <= order_expect;
+      end
+
+      for (int unsigned i = 0; i < Depth; i++) begin
+        if (order_state_q[i] == ORDER_OPEN && abort_i.slots[order_meta_q[i].slot] &&
+            !(rel_fire && IdxW'(i) == order_expect)) begin
+          order_state_q[i] <= ORDER_DROPPED;
+        end
+      end
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (order_take[l]) begin
+          order_taken_q[res_i[l].seq[IdxW-1:0]]   <= 1'b1;
+          order_payload_q[res_i[l].seq[IdxW-1:0]] <= res_i[l].payload;
+        end
+      end
+      if (meta_valid_i) begin
+        order_state_q[meta_i.seq[IdxW-1:0]] <= ORDER_OPEN;
+        order_taken_q[meta_i.seq[IdxW-1:0]] <= 1'b0;
+        order_meta_q[meta_i.seq[IdxW-1:0]]  <= meta_i;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      meta_valid_i |-> order_state_q[meta_i.seq[IdxW-1:0]] == ORDER_FREE)
+  else $error("ldg_reorder: sequence %0d admitted again before it left", meta_i.seq);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_take_bad == '0)
+  else $error("ldg_reorder: result taken for an RE not admitted, or taken twice");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_fire |-> !order_release_bad)
+  else $error("ldg_reorder: release is not the oldest admitted RE with its own result");
 `endif
 
 endmodule

@@ -88,6 +88,20 @@ module ldg_top #(
   assign sof_tag[1]   = chan_i.tuser.tag;
   assign sof_tag[2]   = sym_i.tuser.tag;
 
+  // Abort broadcast and the units' idle reports
+  abort_t abort;
+  logic abort_idle;
+  logic ingress_idle;
+  logic chan_buf_idle;
+  logic dispatch_idle;
+  logic [CFG.num_lanes-1:0] lane_idle;
+  logic reorder_idle;
+  logic out_idle;
+  logic lanes_idle;
+
+  assign lanes_idle = dispatch_idle && &lane_idle;
+  assign abort_idle = ingress_idle && chan_buf_idle && lanes_idle && reorder_idle && out_idle;
+
   // Job engine
   job_slots_t job;
   job_done_t done;
@@ -121,6 +135,8 @@ module ldg_top #(
       .axi_rsp_i       (axi_rsp_i),
       .irq_o           (irq_o),
       .job_o           (job),
+      .abort_o         (abort),
+      .abort_idle_i    (abort_idle),
       .done_i          (done),
       .done_valid_i    (done_valid),
       .done_ready_o    (done_ready),
@@ -152,6 +168,8 @@ module ldg_top #(
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .job_i           (job),
+      .abort_i         (abort),
+      .abort_idle_o    (ingress_idle),
       .rx_i            (rx_i),
       .rx_tready_o     (rx_tready),
       .chan_i          (chan_i),
@@ -190,27 +208,30 @@ module ldg_top #(
   ldg_chan_buf #(
       .CFG(CFG)
   ) u_chan_buf (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .job_i           (job),
-      .col_i           (column),
-      .col_valid_i     (column_valid),
-      .col_ready_o     (column_ready),
-      .fill_req_i      (fill_req),
-      .fill_req_valid_i(fill_req_valid),
-      .fill_req_ready_o(fill_req_ready),
-      .fill_o          (fill),
-      .table_wr_i      (table_wr),
-      .table_wr_valid_i(table_wr_valid),
-      .table_wr_ready_o(table_wr_ready),
-      .written_o       (written),
-      .written_valid_o (written_valid),
-      .written_ready_i (written_ready),
-      .ready_o         (bundle_ready),
-      .ready_valid_o   (bundle_ready_valid),
-      .close_i         (close),
-      .close_valid_i   (close_valid),
-      .zero_columns_o  (zero_columns)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .job_i             (job),
+      .abort_i           (abort),
+      .abort_lanes_idle_i(lanes_idle),
+      .abort_idle_o      (chan_buf_idle),
+      .col_i             (column),
+      .col_valid_i       (column_valid),
+      .col_ready_o       (column_ready),
+      .fill_req_i        (fill_req),
+      .fill_req_valid_i  (fill_req_valid),
+      .fill_req_ready_o  (fill_req_ready),
+      .fill_o            (fill),
+      .table_wr_i        (table_wr),
+      .table_wr_valid_i  (table_wr_valid),
+      .table_wr_ready_o  (table_wr_ready),
+      .written_o         (written),
+      .written_valid_o   (written_valid),
+      .written_ready_i   (written_ready),
+      .ready_o           (bundle_ready),
+      .ready_valid_o     (bundle_ready_valid),
+      .close_i           (close),
+      .close_valid_i     (close_valid),
+      .zero_columns_o    (zero_columns)
   );
 
   // Dispatcher
@@ -220,7 +241,7 @@ module ldg_top #(
   logic result_pop[CFG.num_lanes];
   reorder_meta_t meta;
   logic meta_valid;
-  logic credit;
+  logic [1:0] credit;
 
   ldg_dispatch #(
       .CFG(CFG)
@@ -228,6 +249,8 @@ module ldg_top #(
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .job_i           (job),
+      .abort_i         (abort),
+      .abort_idle_o    (dispatch_idle),
       .re_i            (re),
       .re_valid_i      (re_valid),
       .re_ready_o      (re_ready),
@@ -255,6 +278,7 @@ module ldg_top #(
   result_t result[CFG.num_lanes];
   logic result_valid[CFG.num_lanes];
   logic result_ready[CFG.num_lanes];
+  logic result_drop[CFG.num_lanes];
 
   for (genvar lane = 0; lane < CFG.num_lanes; lane++) begin : gen_lanes
     ldg_lane #(
@@ -264,6 +288,8 @@ module ldg_top #(
         .rst_ni          (rst_n),
         .lane_id_i       (LANE_W'(lane)),
         .job_i           (job),
+        .abort_i         (abort),
+        .abort_idle_o    (lane_idle[lane]),
         .pass_i          (pass[lane]),
         .rx_push_i       (rx_push[lane]),
         .rx_data_i       (rx_data),
@@ -273,10 +299,12 @@ module ldg_top #(
         .table_wr_o      (table_wr[lane]),
         .result_valid_o  (result_valid[lane]),
         .result_ready_i  (result_ready[lane]),
-        .result_o        (result[lane])
+        .result_o        (result[lane]),
+        .result_drop_o   (result_drop[lane])
     );
 
-    assign result_pop[lane] = result_valid[lane] && result_ready[lane];
+    // A result dropped for an abort also returns its FIFO credit
+    assign result_pop[lane] = (result_valid[lane] && result_ready[lane]) || result_drop[lane];
   end
 
   // Reorder buffer
@@ -289,6 +317,8 @@ module ldg_top #(
   ) u_reorder (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
+      .abort_i     (abort),
+      .abort_idle_o(reorder_idle),
       .res_i       (result),
       .res_valid_i (result_valid),
       .res_ready_o (result_ready),
@@ -307,6 +337,8 @@ module ldg_top #(
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .job_i       (job),
+      .abort_i     (abort),
+      .abort_idle_o(out_idle),
       .rel_i       (release_data),
       .rel_valid_i (release_valid),
       .rel_ready_o (release_ready),
@@ -332,6 +364,52 @@ module ldg_top #(
 
   assert property (@(posedge clk_i) disable iff (!rst_n) done_valid |-> done_ready)
   else $error("ldg_top: job done not taken");
+
+  // Abort drain inside the block, without the output streams and the AXI4 bursts
+  logic inner_idle;
+  logic inner_done_q;
+  int unsigned drain_cycles_q;
+
+  assign inner_idle = ingress_idle && chan_buf_idle && lanes_idle && reorder_idle;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      inner_done_q   <= 1'b0;
+      drain_cycles_q <= 0;
+    end else if (!abort.active) begin
+      inner_done_q   <= 1'b0;
+      drain_cycles_q <= 0;
+    end else begin
+      inner_done_q   <= inner_done_q || inner_idle;
+      drain_cycles_q <= drain_cycles_q + 1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      abort.active && drain_cycles_q >= ABORT_DRAIN_CYCLES |-> inner_done_q)
+  else $error("ldg_top: abort drain inside the block took more than ABORT_DRAIN_CYCLES");
+
+  // After ABORT_DONE the dispatcher, the lanes and the reorder buffer hold nothing
+  logic [CFG.num_lanes-1:0] lane_empty;
+
+  for (genvar lane = 0; lane < CFG.num_lanes; lane++) begin : gen_lane_empty
+    assign lane_empty[lane] = u_dispatch.gen_lane[lane].u_ctx_seq.seq_empty &&
+        u_dispatch.gen_lane[lane].u_quarters.quarters_empty && lane_idle[lane] &&
+        !result_valid[lane];
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_n) $fell(
+      abort.active
+  ) |-> u_dispatch.u_admit.admit_empty && u_dispatch.u_fillq.fillq_empty)
+  else $error("ldg_top: reorder credit or dispatcher request left after the abort");
+
+  assert property (@(posedge clk_i) disable iff (!rst_n) $fell(abort.active) |-> &lane_empty)
+  else $error("ldg_top: context, queued RE, busy quarter or lane result left after the abort");
+
+  assert property (@(posedge clk_i) disable iff (!rst_n) $fell(
+      abort.active
+  ) |-> u_reorder.reorder_empty)
+  else $error("ldg_top: reorder entry left after the abort");
 `endif
 
 endmodule

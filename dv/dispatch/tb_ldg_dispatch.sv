@@ -26,6 +26,12 @@ module tb_ldg_dispatch;
   localparam logic [63:0] MixedSeed = 64'h5eed_d15a_7c40_0001;
   localparam logic [63:0] ResetSeed = 64'h5eed_d15a_7c40_0002;
   localparam logic [63:0] PerfSeed = 64'h5eed_d15a_7c40_0003;
+  localparam logic [63:0] AbortSeed = 64'h5eed_d15a_7c40_0004;
+
+  // Contexts retire within a turn and the rx queues drop a head per cycle, so the dispatcher
+  // is idle within a few turns. The reorder buffer skips two entries per cycle.
+  localparam longint DispatchDrainLimit = 4 * LoopCycles;
+  localparam longint ReorderDrainLimit = longint'(CFG.reorder_depth) / 2 + 8;
 
   // Throughput and latency targets at U = 8, K = 3, 12-subcarrier bundles. The output side
   // after the reorder buffer takes up to 16 cycles of the 640-cycle budget.
@@ -59,7 +65,11 @@ module tb_ldg_dispatch;
   logic close_valid;
   reorder_meta_t meta;
   logic meta_valid;
-  logic credit;
+  logic [1:0] credit;
+  abort_t abort;
+  logic dispatch_idle;
+  logic reorder_idle;
+  logic result_drop[NumLanes];
   result_t result[NumLanes];
   logic result_valid[NumLanes];
   logic result_ready[NumLanes];
@@ -73,6 +83,8 @@ module tb_ldg_dispatch;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .job_i           (jobs),
+      .abort_i         (abort),
+      .abort_idle_o    (dispatch_idle),
       .re_i            (re),
       .re_valid_i      (re_valid),
       .re_ready_o      (re_ready),
@@ -101,6 +113,8 @@ module tb_ldg_dispatch;
   ) u_reorder (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .abort_i     (abort),
+      .abort_idle_o(reorder_idle),
       .res_i       (result),
       .res_valid_i (result_valid),
       .res_ready_o (result_ready),
@@ -113,7 +127,7 @@ module tb_ldg_dispatch;
   );
 
   for (genvar l = 0; l < NumLanes; l++) begin : gen_pop
-    assign res_pop[l] = result_valid[l] && result_ready[l];
+    assign res_pop[l] = (result_valid[l] && result_ready[l]) || result_drop[l];
   end
 
   initial clk = 1'b0;
@@ -128,7 +142,12 @@ module tb_ldg_dispatch;
   release_t rel_seen;
   logic hs_res[NumLanes];
 
+  logic idle_seen;
+  logic dispatch_idle_seen;
+
   always_ff @(posedge clk) begin
+    idle_seen <= dispatch_idle && reorder_idle;
+    dispatch_idle_seen <= dispatch_idle;
     hs_re <= re_valid && re_ready;
     hs_fill_req <= fill_req_valid && fill_req_ready;
     fill_req_seen <= fill_req;
@@ -182,6 +201,8 @@ module tb_ldg_dispatch;
   int table_stall_percent;
   int written_stall_percent;
   bit wait_for_ready;
+  bit abort_armed;
+  int abort_min_busy;
 
   // ---------------------------------------------------------------------------
   // Model state
@@ -218,6 +239,7 @@ module tb_ldg_dispatch;
     int lane;
     int quarter;
     int seq;
+    longint retry_mark;
   } re_info_t;
 
   re_info_t re_table[int];
@@ -226,6 +248,8 @@ module tb_ldg_dispatch;
   int last_symbol_count[int];
   int pending_id;
   longint max_wait;
+  longint second_retries[NumLanes];
+  longint second_retry_total;
   longint max_latency;
   longint last_release_cycle;
   int released;
@@ -284,6 +308,13 @@ module tb_ldg_dispatch;
   int detach_lane[$];
   int detach_quarter[$];
   int detach_slot[$];
+
+  // Abort
+  bit job_aborted[$];
+  bit abort_done_flag;
+  longint abort_cycle;
+  int abort_stage;
+  longint dispatch_idle_cycle;
 
   // Stub channel buffer
   typedef enum int {
@@ -397,9 +428,15 @@ module tb_ldg_dispatch;
     ready_event = '0;
     ready_valid = 1'b0;
     rel_ready = 1'b0;
+    abort = '0;
+    abort_done_flag = 1'b0;
+    abort_stage = 0;
+    job_aborted.delete();
+    foreach (job_list[j]) job_aborted.push_back(1'b0);
     for (int l = 0; l < NumLanes; l++) begin
       result[l] = '0;
       result_valid[l] = 1'b0;
+      result_drop[l] = 1'b0;
       rx_queue[l].delete();
       detach_lane.delete();
       detach_quarter.delete();
@@ -435,6 +472,8 @@ module tb_ldg_dispatch;
     last_symbol_count.delete();
     pending_id = -1;
     max_wait = 0;
+    second_retry_total = 0;
+    for (int l = 0; l < NumLanes; l++) second_retries[l] = 0;
     max_latency = 0;
     released = 0;
     last_release_cycle = 0;
@@ -493,6 +532,7 @@ module tb_ldg_dispatch;
       info.lane = push_lane;
       info.quarter = -1;
       info.seq = seq;
+      info.retry_mark = (push_lane >= 0) ? second_retries[push_lane] : 0;
       re_table[id] = info;
       admit_order.push_back(id);
       check(int'(meta.slot) == info.slot, "metadata slot differs from the RE's job slot");
@@ -543,6 +583,11 @@ module tb_ldg_dispatch;
       pass_t p;
       p = pass[l];
 
+      if (p.kind != PASS_NONE && abort.slots[p.slot]) begin
+        fail($sformatf("lane %0d pass of kind %0d for aborted slot %0d", l, p.kind, p.slot));
+        continue;
+      end
+
       if (p.kind inside {PASS_ITER, PASS_NORM, PASS_EMIT}) begin
         int c;
         int job;
@@ -578,8 +623,11 @@ module tb_ldg_dispatch;
           check(info.lane == l, "first pass in a lane the RE was not pushed to");
           check(int'(p.slot) == info.slot, "first pass slot differs from the RE's job");
           if (cycle - info.admit_cycle > max_wait) max_wait = cycle - info.admit_cycle;
-          check(cycle - info.admit_cycle <= Bound, $sformatf(
-                "RE waited %0d cycles for its first pass", cycle - info.admit_cycle));
+          // Each further result-FIFO retry on the lane may delay the RE by one loop turn
+          check(
+              cycle - info.admit_cycle <= Bound + LoopCycles * (second_retries[l] -
+                                                                     info.retry_mark),
+              $sformatf("RE waited %0d cycles for its first pass", cycle - info.admit_cycle));
           check(
               quarter_model[l][p.quarter].complete &&
                 quarter_model[l][p.quarter].table_valid &&
@@ -656,6 +704,10 @@ module tb_ldg_dispatch;
           default: begin
             check(p.kind == PASS_EMIT && !p.last && !p.first, "expected an emit pass");
             final_pass = 1'b1;
+            if (!p.emit) begin
+              second_retries[l]++;
+              second_retry_total++;
+            end
           end
         endcase
 
@@ -694,6 +746,17 @@ module tb_ldg_dispatch;
           table_pipe[l].push_back('{due: cycle + TableDelay, bundle: quarter_model[l][q].bundle,
                                   slot: quarter_model[l][q].slot, quarter: q});
         end
+      end else if (p.first) begin
+        // Drop of an aborted RE at the rx queue head
+        check(p.kind == PASS_NONE && abort.active, "rx queue drop outside an abort");
+        if (rx_queue[l].size() == 0) begin
+          fail($sformatf("lane %0d rx queue drop with an empty queue", l));
+        end else begin
+          int id;
+          id = rx_queue[l].pop_front();
+          check(job_aborted[id>>16], $sformatf("lane %0d dropped RE %0h of a job not aborted", l, id
+                ));
+        end
       end else begin
         check(p.kind == PASS_NONE, "unknown pass kind");
       end
@@ -715,12 +778,14 @@ module tb_ldg_dispatch;
 
   task automatic lane_results();
     for (int l = 0; l < NumLanes; l++) begin
-      if (hs_res[l]) void'(result_fifo[l].pop_front());
+      if (hs_res[l] || result_drop[l]) void'(result_fifo[l].pop_front());
       while (result_pipe[l].size() != 0 && result_pipe[l][0].due <= cycle) begin
         check(result_fifo[l].size() < CFG.result_fifo_depth, "lane result FIFO overflow");
         result_fifo[l].push_back(result_pipe[l].pop_front());
       end
-      result_valid[l] = result_fifo[l].size() != 0;
+      // The lane drops a result of an aborted slot at the head of its FIFO
+      result_drop[l] = result_fifo[l].size() != 0 && abort.slots[result_fifo[l][0].slot];
+      result_valid[l] = result_fifo[l].size() != 0 && !result_drop[l];
       result[l] = '0;
       if (result_valid[l]) begin
         result[l].seq = SEQ_W'(result_fifo[l][0].seq);
@@ -881,6 +946,10 @@ module tb_ldg_dispatch;
       b   = int'(close_event.bundle);
       job = slot_job[close_event.slot];
       key = (job << 12) | b;
+      if (abort.active) begin
+        check(cycle == abort_cycle + 1, "bundle close sent during an abort");
+        return;
+      end
       check(job >= 0 && bundle_job[b] == job && !bundle_closed[b], $sformatf(
             "close of bundle %0d not held by its job or closed twice", b));
       check(last_symbol_count.exists(key) && last_symbol_count[key] == job_list[job].bundle_size,
@@ -906,7 +975,7 @@ module tb_ldg_dispatch;
       written = written_queue[0];
     end
 
-    if (write_job >= job_list.size() || write_job >= next_load) return;
+    if (write_job >= job_list.size() || write_job >= next_load || abort.active) return;
     begin
       int b;
       int slot;
@@ -989,6 +1058,7 @@ module tb_ldg_dispatch;
   endtask
 
   task automatic load_jobs();
+    if (abort.active) return;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (slot_job[s] < 0 && slot_idle[s] < 2) slot_idle[s]++;
     end
@@ -1022,7 +1092,7 @@ module tb_ldg_dispatch;
         end
       end
     end
-    if (re_valid) return;
+    if (re_valid || abort.active) return;
     if (in_gap > 0) begin
       in_gap--;
       return;
@@ -1051,6 +1121,197 @@ module tb_ldg_dispatch;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Abort, as the job engine and the other units run it
+  // ---------------------------------------------------------------------------
+
+  function automatic int busy_contexts();
+    int busy;
+    busy = 0;
+    for (int l = 0; l < NumLanes; l++) begin
+      for (int c = 0; c < NumCtx; c++) busy += int'(ctx_model[l][c].phase != CTX_IDLE);
+    end
+    return busy;
+  endfunction
+
+  function automatic int queued_res();
+    int queued;
+    queued = 0;
+    for (int l = 0; l < NumLanes; l++) queued += rx_queue[l].size();
+    return queued;
+  endfunction
+
+  // Bundles written but without their layer table, and bundles whose visit is still open
+  function automatic int pre_pending();
+    int count;
+    count = written_queue.size();
+    for (int b = 0; b < CFG.num_bundles; b++) count += int'(bundle_state[b] == BUNDLE_WRITTEN);
+    return count;
+  endfunction
+
+  function automatic int open_visits();
+    int count;
+    count = 0;
+    for (int l = 0; l < NumLanes; l++) begin
+      for (int q = 0; q < NUM_QUARTERS; q++) count += int'(quarter_model[l][q].attached != 0);
+    end
+    return count;
+  endfunction
+
+  task automatic abort_begin();
+    int busy;
+    int queued;
+    int pending;
+    int visits;
+    int dropped;
+    int kept[$];
+    busy = busy_contexts();
+    queued = queued_res();
+    pending = pre_pending();
+    visits = open_visits();
+    abort = '0;
+    abort.active = 1'b1;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slot_job[s] >= 0) begin
+        abort.slots[s] = 1'b1;
+        job_aborted[slot_job[s]] = 1'b1;
+      end
+    end
+    abort_cycle = cycle;
+
+    // Contexts stop, and the buffer discards write-backs and written events
+    for (int l = 0; l < NumLanes; l++) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (ctx_model[l][c].phase != CTX_IDLE && abort.slots[ctx_model[l][c].slot]) begin
+          ctx_model[l][c] = idle_ctx();
+        end
+      end
+      for (int i = table_pipe[l].size() - 1; i >= 0; i--) begin
+        if (abort.slots[table_pipe[l][i].slot]) table_pipe[l].delete(i);
+      end
+    end
+    for (int i = written_queue.size() - 1; i >= 0; i--) begin
+      if (abort.slots[written_queue[i].slot]) begin
+        if (i == 0 && written_valid) written_valid = 1'b0;
+        written_queue.delete(i);
+      end
+    end
+
+    // Aborted REs are never released
+    dropped = 0;
+    foreach (admit_order[i]) begin
+      int id;
+      id = admit_order[i];
+      if (job_aborted[id>>16]) begin
+        seq_id.delete(re_table[id].seq);
+        re_table.delete(id);
+        dropped++;
+      end else begin
+        kept.push_back(id);
+      end
+    end
+    admit_order = kept;
+
+    // The ingress and the channel writer move on to the next job
+    if (re_valid && abort.slots[re.slot]) begin
+      re_valid   = 1'b0;
+      pending_id = -1;
+    end
+    if (in_job < next_load) begin
+      in_job = next_load;
+      in_symbol = 0;
+      in_subcarrier = 0;
+      in_gap = 0;
+    end
+    if (write_job < next_load) begin
+      write_job   = next_load;
+      write_index = 0;
+      write_timer = -1;
+    end
+    abort_stage = 1;
+    $display(
+        "%s: abort at cycle %0d: %0d contexts busy, %0d REs queued, %0d bundles before preprocessing, %0d quarters in use, %0d REs admitted",
+        Name, cycle, busy, queued, pending, visits, dropped);
+    check(busy == NumLanes * NumCtx, "abort case: not every context was busy");
+    check(queued != 0 && pending != 0 && visits != 0,
+          "abort case: no queued RE, pending preprocessing or open visit");
+  endtask
+
+  task automatic abort_end();
+    int aborted;
+    aborted = 0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (abort.slots[s]) begin
+        jobs[s] = '0;
+        slot_job[s] = -1;
+        slot_idle[s] = 0;
+        pre_passes[s] = 0;
+        aborted++;
+      end
+    end
+    jobs_done += aborted;
+    for (int b = 0; b < CFG.num_bundles; b++) begin
+      if (bundle_job[b] >= 0 && job_aborted[bundle_job[b]]) begin
+        bundle_state[b] = BUNDLE_FREE;
+        bundle_closed[b] = 1'b0;
+        bundle_fills[b] = 0;
+        bundle_job[b] = -1;
+      end
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      for (int q = 0; q < NUM_QUARTERS; q++) begin
+        if (abort.slots[quarter_model[l][q].slot]) quarter_model[l][q] = empty_quarter();
+      end
+    end
+  endtask
+
+  task automatic abort_control();
+    case (abort_stage)
+      0: begin
+        if (abort_armed && busy_contexts() >= abort_min_busy && queued_res() != 0 &&
+            pre_pending() != 0) begin
+          abort_begin();
+        end
+      end
+      1: begin
+        if (cycle == abort_cycle + 1) begin
+          check(!idle_seen && !dispatch_idle_seen, "idle in the first cycle of the abort");
+          dispatch_idle_cycle = -1;
+        end else if (dispatch_idle_seen && dispatch_idle_cycle < 0) begin
+          dispatch_idle_cycle = cycle;
+          check(cycle - abort_cycle <= DispatchDrainLimit, $sformatf(
+                "dispatcher drain took %0d cycles", cycle - abort_cycle));
+        end
+        if (cycle > abort_cycle + 1 && idle_seen && !fill_busy) begin
+          longint took;
+          took = cycle - abort_cycle;
+          check(took <= ReorderDrainLimit, $sformatf("abort drain took %0d cycles", took));
+          check(int'(dut.u_admit.credit_cnt_q) == CFG.reorder_depth, $sformatf(
+                "%0d reorder credits after the abort", dut.u_admit.credit_cnt_q));
+          check(queued_res() == 0, "rx queue entries left after the abort");
+          for (int l = 0; l < NumLanes; l++) begin
+            check(result_fifo[l].size() == 0 && result_pipe[l].size() == 0,
+                  "lane results left after the abort");
+          end
+          $display("%s: abort drained in %0d cycles, the dispatcher in %0d", Name, took,
+                   dispatch_idle_cycle - abort_cycle);
+          abort_end();
+          abort_stage = 2;
+        end else if (cycle - abort_cycle > 8 * ReorderDrainLimit) begin
+          fail("abort never drained");
+          abort_end();
+          abort_stage = 2;
+        end
+      end
+      2: begin
+        abort = '0;
+        abort_armed = 1'b0;
+        abort_stage = 3;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
   // One cycle of every model, at the falling edge
   // ---------------------------------------------------------------------------
 
@@ -1068,6 +1329,7 @@ module tb_ldg_dispatch;
     observe_release();
     load_jobs();
     ingress();
+    abort_control();
   endtask
 
   task automatic run_phase(input string label, input int reset_after);
@@ -1101,8 +1363,10 @@ module tb_ldg_dispatch;
     end
     check(admit_order.size() == 0, $sformatf("%s: %0d REs never released", label, admit_order.size()
           ));
-    $display("%s: %s: %0d jobs, %0d REs in %0d cycles, longest wait %0d, longest latency %0d",
-             Name, label, job_list.size(), released, cycle - start, max_wait, max_latency);
+    $display(
+        "%s: %s: %0d jobs, %0d REs in %0d cycles, longest wait %0d, longest latency %0d, %0d second retries",
+        Name, label, job_list.size(), released, cycle - start, max_wait, max_latency,
+        second_retry_total);
   endtask
 
   task automatic apply_reset();
@@ -1193,6 +1457,38 @@ module tb_ldg_dispatch;
     end
   endtask
 
+  // Two long jobs fill every context of every lane and starve preprocessing, the abort takes
+  // them out, and the jobs behind them must run exactly without a reset
+  task automatic run_abort_case();
+    int bundles;
+    rng_state = AbortSeed;
+    bundles   = (CFG.num_bundles < 24) ? CFG.num_bundles / 2 : 12;
+    job_list.delete();
+    job_list.push_back('{mode: int'(MODE_MMSE), layers: 8, iterations: 6, bundle_size: 12,
+                       bundle_count: bundles, symbols: 3, first_bundle: 0});
+    job_list.push_back('{mode: int'(MODE_DOWNLINK), layers: 9, iterations: 3, bundle_size: 6,
+                       bundle_count: bundles, symbols: 2, first_bundle: bundles});
+    for (int j = 0; j < 5; j++) begin
+      job_desc_t job;
+      job.mode = pick(0, 2);
+      job.layers = pick(1, 16);
+      job.iterations = pick(1, 3);
+      job.bundle_size = pick(1, 12);
+      job.bundle_count = pick(1, bundles);
+      job.symbols = pick(1, 3);
+      job.first_bundle = pick(0, CFG.num_bundles - job.bundle_count);
+      job_list.push_back(job);
+    end
+    mixed_settings();
+    ingress_gap_percent = 0;
+    write_delay_max = 150;
+    apply_reset();
+    abort_armed = 1'b1;
+    abort_min_busy = NumLanes * NumCtx;
+    run_phase("abort with every context busy", 0);
+    check(abort_stage == 3, "abort case: the abort never ran");
+  endtask
+
   initial begin
     cycle  = 0;
     passed = 0;
@@ -1201,8 +1497,11 @@ module tb_ldg_dispatch;
     job_list.delete();
     clear_models();
 
+    abort_armed = 1'b0;
     run_mixed();
     run_reset_in_traffic();
+    run_abort_case();
+    abort_armed = 1'b0;
 `ifdef TB_SMALL
     run_throughput(12, 8, 4, 1'b0);
 `else

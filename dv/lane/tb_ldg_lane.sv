@@ -21,6 +21,16 @@ module tb_ldg_lane;
   localparam longint unsigned MaxCycles = 400000;
   localparam real Sqrt3 = 1.7320508075688772;
 
+  // An aborted lane is idle once its last passes have left the post-path (stage 20) and its
+  // result FIFO and rx queue have dropped their entries, one per cycle.
+  localparam longint unsigned AbortDrainLimit = 48;
+
+  // Abort triggers
+  localparam int AbortNone = -1;
+  localparam int AbortBusy = 0;
+  localparam int AbortTable = 1;
+  localparam int AbortFifoFull = 2;
+
   // Context and quarter states of the sequencer model
   localparam int CtxFree = 0;
   localparam int CtxBusy = 1;
@@ -79,6 +89,9 @@ module tb_ldg_lane;
   result_t result;
   logic result_valid;
   logic result_ready;
+  logic result_drop;
+  abort_t abort;
+  logic abort_idle;
 
   ldg_lane #(
       .CFG(Cfg)
@@ -87,6 +100,8 @@ module tb_ldg_lane;
       .rst_ni          (rst_n),
       .lane_id_i       (LaneId),
       .job_i           (job),
+      .abort_i         (abort),
+      .abort_idle_o    (abort_idle),
       .pass_i          (pass),
       .rx_push_i       (rx_push),
       .rx_data_i       (rx_data),
@@ -96,7 +111,8 @@ module tb_ldg_lane;
       .table_wr_ready_i(table_wr_ready),
       .result_o        (result),
       .result_valid_o  (result_valid),
-      .result_ready_i  (result_ready)
+      .result_ready_i  (result_ready),
+      .result_drop_o   (result_drop)
   );
 
   initial clk = 1'b0;
@@ -241,6 +257,20 @@ module tb_ldg_lane;
   int table_writes;
   int corner_pow2;
   int corner_top;
+
+  // Abort
+  int abort_trigger;
+  real abort_result_ready;
+  real abort_table_ready;
+  bit abort_running;
+  bit abort_finished;
+  bit abort_first_checked;
+  longint unsigned abort_cycle;
+  bit job_aborted[MaxJobs];
+  int res_skipped;
+  int rx_drops_left;
+  int results_dropped;
+  bit idle_sampled;
 
   // ---------------------------------------------------------------------------
   // Reporting
@@ -942,6 +972,16 @@ module tb_ldg_lane;
         check_result(result);
       end
       if (table_wr_valid && table_wr_ready) check_table(table_wr);
+      if (result_drop) begin
+        credits++;
+        results_dropped++;
+      end
+      if (result_valid && abort.slots[result.slot]) fail("result of an aborted slot offered");
+      if (table_wr_valid && abort.slots[table_wr.slot]) begin
+        fail("table write-back of an aborted slot offered");
+      end
+      if (result_drop && !abort.active) fail("result dropped outside an abort");
+      idle_sampled = abort_idle;
     end
   end
 
@@ -1019,6 +1059,7 @@ module tb_ldg_lane;
     pass_t value;
     value = idle_noise ? pass_t'(rng.next()) : '0;
     value.kind = PASS_NONE;
+    value.first = 1'b0;
     value.ctx = CTX_W'(phase);
     return value;
   endfunction
@@ -1071,6 +1112,97 @@ module tb_ldg_lane;
     return value;
   endfunction
 
+  // Abort of every job in flight, as the dispatcher does it: contexts and preprocessing stop
+  // issuing, queued REs and fills are dropped, and no quarter is reused before the lane is idle.
+  function automatic void abort_begin();
+    int busy;
+    busy = 0;
+    for (int c = 0; c < NUM_CTX; c++) if (ctx_state[c] != CtxFree) busy++;
+    abort = '0;
+    abort.active = 1'b1;
+    for (int s = 0; s < NUM_SLOTS; s++) abort.slots[s] = job[s].valid;
+    for (int j = 0; j < job_count; j++) begin
+      job_aborted[j] = job_loaded[j] == 1 && job_res_left[j] > 0;
+      if (job_aborted[j]) res_skipped += job_res_left[j];
+    end
+    for (int seq = 0; seq < 256; seq++) begin
+      if (exp_valid[seq] && job_aborted[re_job[exp_re[seq]]]) exp_valid[seq] = 1'b0;
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_state[c] != CtxFree && job_aborted[re_job[ctx_re[c]]]) ctx_state[c] = CtxFree;
+    end
+    rx_drops_left = rxq_re.size();
+    rxq_re.delete();
+    rxq_cycle.delete();
+    rxq_seq.delete();
+    pre_bundle = -1;
+    while (fill_bundle_q.size() > ((fill_active >= 0) ? 1 : 0)) begin
+      void'(fill_bundle_q.pop_back());
+      void'(fill_quarter_q.pop_back());
+      void'(fill_table_q.pop_back());
+    end
+    while (next_re < re_count && job_aborted[re_job[next_re]]) next_re++;
+    abort_running = 1'b1;
+    abort_first_checked = 1'b0;
+    abort_cycle = cycle;
+    result_ready_chance = abort_result_ready;
+    table_ready_chance = abort_table_ready;
+    $display("lane %s: abort at cycle %0d with %0d contexts busy, %0d REs queued, %0d credits",
+             test_name, cycle, busy, rx_drops_left, credits);
+  endfunction
+
+  function automatic void abort_end();
+    for (int q = 0; q < NUM_QUARTERS; q++) begin
+      if (quarter_base[q] == q && job_aborted[bundle_job[quarter_bundle[q]]]) evict(q);
+    end
+    for (int j = 0; j < job_count; j++) begin
+      if (job_aborted[j]) begin
+        job_res_left[j] = 0;
+        job[j%NUM_SLOTS].valid = 1'b0;
+      end
+    end
+    abort = '0;
+    abort_running = 1'b0;
+    abort_finished = 1'b1;
+    result_ready_chance = 0.8;
+    table_ready_chance = 0.6;
+  endfunction
+
+  function automatic void abort_control();
+    if (!abort_running && !abort_finished) begin
+      int busy;
+      bit go;
+      busy = 0;
+      for (int c = 0; c < NUM_CTX; c++) if (ctx_state[c] != CtxFree) busy++;
+      case (abort_trigger)
+        AbortBusy: go = busy >= NUM_CTX - 2 && rxq_re.size() >= 2;
+        AbortTable: go = table_wr_valid;
+        AbortFifoFull: go = credits == 0 && result_valid && busy >= 4;
+        default: go = 1'b0;
+      endcase
+      if (go) abort_begin();
+    end else if (abort_running) begin
+      if (!abort_first_checked) begin
+        abort_first_checked = 1'b1;
+        if (idle_sampled) fail("lane idle in the first cycle of an abort with passes in flight");
+      end else if (idle_sampled && rx_drops_left == 0 && fill_bundle_q.size() == 0) begin
+        if (cycle - abort_cycle > AbortDrainLimit) begin
+          fail($sformatf("abort drain took %0d cycles", cycle - abort_cycle));
+        end
+        if (credits != FifoDepth) fail($sformatf("%0d result credits after the abort", credits));
+        if (abort_trigger == AbortFifoFull && results_dropped == 0) begin
+          fail("no result dropped from a full result FIFO");
+        end
+        $display("lane %s: idle %0d cycles after the abort, %0d results dropped", test_name,
+                 cycle - abort_cycle, results_dropped);
+        abort_end();
+      end else if (cycle - abort_cycle > 4 * AbortDrainLimit) begin
+        fail("lane never idle after the abort");
+        abort_end();
+      end
+    end
+  endfunction
+
   task automatic drive_cycle();
     int phase;
     int b;
@@ -1080,6 +1212,7 @@ module tb_ldg_lane;
     fill_t row;
     pass_t next_pass;
     phase = int'(cycle % 64'(NUM_CTX));
+    abort_control();
 
     // Pass of the context that owns this phase
     next_pass = idle_pass(phase);
@@ -1107,6 +1240,10 @@ module tb_ldg_lane;
       pre_passes++;
       if (next_pass.last) quarter_state[pre_quarter] = QuarterPreWait;
       pre_next++;
+    end else if (rx_drops_left > 0) begin
+      // The rx queue head of an aborted RE leaves with a PASS_NONE that has first set
+      next_pass.first = 1'b1;
+      rx_drops_left--;
     end
     pass = next_pass;
     if (trace && next_pass.kind != PASS_NONE) begin
@@ -1173,7 +1310,7 @@ module tb_ldg_lane;
     rx_push = 1'b0;
     rx_data = rng.column();
     if (next_re < re_count && job_loaded[re_job[next_re]] == 1 && rxq_re.size() < RxDepth
-        && rng.chance(
+        && !abort.active && rng.chance(
             push_chance
         )) begin
       b = re_bundle[next_re];
@@ -1292,6 +1429,9 @@ module tb_ldg_lane;
     want_full_run = 0;
     idle_noise = 0;
     refill_delay = LOOP_STAGES;
+    abort_trigger = AbortNone;
+    abort_result_ready = 0.8;
+    abort_table_ready = 0.6;
     spec = base_spec();
     case (name)
       "layers_1": begin
@@ -1433,6 +1573,49 @@ module tb_ldg_lane;
         spec.res_per_bundle = 6;
         specs[0] = spec;
         idle_noise = 1;
+      end
+      // Every abort case runs two jobs that are aborted and then two more that must come out
+      // exact, in the same slots and quarters
+      "abort_passes": begin
+        spec.layers = 6;
+        spec.iterations = 3;
+        spec.bundles = 4;
+        spec.res_per_bundle = 12;
+        spec.interleave = 1;
+        specs[0] = spec;
+        specs[1] = random_spec(MODE_DOWNLINK);
+        specs[2] = random_spec(MODE_MMSE);
+        specs[3] = random_spec(MODE_BOX);
+        job_count = 4;
+        push_chance = 1.0;
+        abort_trigger = AbortBusy;
+      end
+      "abort_table": begin
+        spec.layers = 12;
+        spec.bundles = 3;
+        spec.pre_fraction = 0.7;
+        specs[0] = spec;
+        specs[1] = random_spec(MODE_BOX);
+        specs[2] = spec;
+        specs[3] = random_spec(MODE_MMSE);
+        job_count = 4;
+        table_ready_chance = 0.0;
+        abort_trigger = AbortTable;
+      end
+      "abort_result_full": begin
+        spec.layers = 2;
+        spec.iterations = 1;
+        spec.bundles = 4;
+        spec.res_per_bundle = 10;
+        spec.interleave = 1;
+        specs[0] = spec;
+        specs[1] = random_spec(MODE_MMSE);
+        specs[2] = random_spec(MODE_DOWNLINK);
+        specs[3] = spec;
+        job_count = 4;
+        result_ready_chance = 0.0;
+        abort_result_ready = 0.0;
+        abort_trigger = AbortFifoFull;
       end
       "two_jobs": begin
         specs[0]  = random_spec(MODE_MMSE);
@@ -1655,6 +1838,13 @@ module tb_ldg_lane;
     pre_passes = 0;
     table_writes = 0;
     job = '0;
+    abort = '0;
+    abort_running = 1'b0;
+    abort_finished = 1'b0;
+    res_skipped = 0;
+    rx_drops_left = 0;
+    results_dropped = 0;
+    for (int j = 0; j < MaxJobs; j++) job_aborted[j] = 1'b0;
   endtask
 
   task automatic run_lane_test(longint unsigned watchdog);
@@ -1689,7 +1879,7 @@ module tb_ldg_lane;
         last_seen = results_seen;
         last_progress = cycle;
       end
-      done = next_re == re_count && results_seen == re_count && pre_bundle < 0
+      done = next_re == re_count && results_seen + res_skipped == re_count && pre_bundle < 0
              && fill_bundle_q.size() == 0;
       if (cycle - last_progress > watchdog || cycle > MaxCycles) begin
         fail($sformatf(
@@ -1722,6 +1912,7 @@ module tb_ldg_lane;
                corner_pow2, corner_top);
       if (corner_pow2 < 4 || corner_top < 4) fail("too few reciprocal corner inputs");
     end
+    if (abort_trigger != AbortNone && !abort_finished) fail("the abort never started or ended");
     if (want_full_run) begin
       if (most_busy != NUM_CTX || longest_busy_run < 4 * 8 * 3 * NUM_CTX) begin
         fail($sformatf(
@@ -1775,7 +1966,10 @@ module tb_ldg_lane;
       "mixed_modes",
       "refill_after_emit",
       "idle_fields",
-      "residual_headroom"
+      "residual_headroom",
+      "abort_passes",
+      "abort_table",
+      "abort_result_full"
   };
 
   initial begin

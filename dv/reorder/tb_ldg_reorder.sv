@@ -35,6 +35,11 @@ module tb_ldg_reorder;
   localparam int WatchdogCycles = 200000;
   localparam logic [63:0] RandomSeed = 64'h0bde_7a11_3c5e_9001;
   localparam logic [63:0] BurstSeed = 64'h0bde_7a11_3c5e_9002;
+  localparam logic [63:0] AbortSeed = 64'h0bde_7a11_3c5e_9003;
+
+  // The head skips two aborted entries per cycle, so a full buffer drains in Depth / 2 cycles
+  // plus the output buffer and the credit register.
+  localparam longint DrainLimit = longint'(Depth) / 2 + 8;
 
   logic clk;
   logic rst_n;
@@ -46,13 +51,17 @@ module tb_ldg_reorder;
   release_t rel;
   logic rel_valid;
   logic rel_ready;
-  logic credit;
+  logic [1:0] credit;
+  abort_t abort;
+  logic abort_idle;
 
   ldg_reorder #(
       .CFG(CFG)
   ) dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .abort_i     (abort),
+      .abort_idle_o(abort_idle),
       .res_i       (result),
       .res_valid_i (result_valid),
       .res_ready_o (result_ready),
@@ -80,7 +89,12 @@ module tb_ldg_reorder;
     for (int l = 0; l < NumLanes; l++) writes_now += int'(result_valid[l] && result_ready[l]);
   end
 
+  logic idle_seen;
+  logic rel_valid_seen;
+
   always_ff @(posedge clk) begin
+    idle_seen <= abort_idle;
+    rel_valid_seen <= rel_valid;
     hs_rel <= rel_valid && rel_ready;
     rel_seen <= rel;
     writes_seen <= writes_now;
@@ -147,6 +161,7 @@ module tb_ldg_reorder;
   endtask
 
   task automatic clear_models();
+    abort = '0;
     meta = '0;
     meta_valid = 1'b0;
     rel_ready = 1'b0;
@@ -169,7 +184,7 @@ module tb_ldg_reorder;
   // Admission: one RE per cycle at most, while credits last
   task automatic admit();
     meta_valid = 1'b0;
-    if (admitted >= admit_limit || credits == 0 || !chance(admit_percent)) return;
+    if (admitted >= admit_limit || credits == 0 || abort.active || !chance(admit_percent)) return;
     begin
       entry_t entry;
       entry.seq = next_seq;
@@ -249,7 +264,7 @@ module tb_ldg_reorder;
           "release metadata wrong");
       released++;
     end
-    if (credit) credits++;
+    credits += int'(credit);
     check(credits <= Depth, "more credits than entries");
     rel_ready = !chance(rel_stall_percent);
   endtask
@@ -304,6 +319,65 @@ module tb_ldg_reorder;
              released, cycle - start, double_write_cycles);
   endtask
 
+  // Abort of the slots in mask. The entries of those slots leave the expected release order at
+  // once, their results still arrive at the lane ports and must be taken and dropped, and every
+  // credit must come back.
+  task automatic run_abort(input string label, input logic [NUM_SLOTS-1:0] mask);
+    longint start;
+    int dropped;
+    bit aborted_held;
+    bit checked;
+    longint idle_cycles;
+    entry_t kept[$];
+    dropped = 0;
+    aborted_held = 1'b0;
+    checked = 1'b0;
+    foreach (in_order[i]) begin
+      if (mask[in_order[i].slot]) begin
+        dropped++;
+        aborted_held = 1'b1;
+      end else begin
+        kept.push_back(in_order[i]);
+      end
+    end
+    in_order = kept;
+    abort.active = 1'b1;
+    abort.slots = mask;
+    start = cycle;
+    step();
+    check(!aborted_held || !idle_seen, $sformatf(
+          "%s: idle in the first cycle of the abort with entries of aborted slots", label));
+    forever begin
+      bit lanes_busy;
+      lanes_busy = 1'b0;
+      foreach (pending[i]) if (mask[pending[i].slot]) lanes_busy = 1'b1;
+      for (int l = 0; l < NumLanes; l++) begin
+        foreach (lane_queue[l][i]) if (mask[lane_queue[l][i].slot]) lanes_busy = 1'b1;
+      end
+      if (idle_seen && !checked) begin
+        checked = 1'b1;
+        idle_cycles = cycle - start;
+        // Entries of a slot that is not aborted hold the head in order, so the limit applies
+        // only when every entry was aborted.
+        check(kept.size() != 0 || cycle - start <= DrainLimit, $sformatf(
+              "%s: drained %0d entries in %0d cycles", label, dropped, cycle - start));
+        check(
+            credits == Depth - in_order.size(), $sformatf(
+            "%s: %0d credits after the drain with %0d entries kept", label, credits, in_order.size()
+            ));
+      end
+      if (idle_seen && !lanes_busy) break;
+      if (cycle - start > 4 * longint'(Depth) + 1000) begin
+        fail($sformatf("%s: abort never drained", label));
+        break;
+      end
+      step();
+    end
+    abort = '0;
+    $display("%s: %s: %0d entries dropped, %0d kept, idle after %0d cycles", Name, label, dropped,
+             kept.size(), idle_cycles);
+  endtask
+
   initial begin
     cycle = 0;
     passed = 0;
@@ -342,6 +416,37 @@ module tb_ldg_reorder;
     run("full buffer", Depth, 0);
     check(last_release - first_release + 1 <= longint'(Depth) + 2, $sformatf(
           "full buffer took %0d cycles to release", last_release - first_release + 1));
+
+    // Abort with the buffer full: results partly written, the output buffer full, both slots
+    // mixed. Slot 1 is aborted and slot 0 must come out untouched and in order.
+    rng_state = AbortSeed;
+    admit_percent = 100;
+    rel_stall_percent = 100;
+    valid_gap_percent = 10;
+    max_delay = 2 * Depth;
+    apply_reset();
+    admit_limit = Depth;
+    repeat (Depth + Depth / 2) step();
+    check(credits == 0, "abort case: buffer not full before the abort");
+    rel_stall_percent = 30;
+    run_abort("abort of slot 1, buffer full", 2'b10);
+    admitted = in_order.size();
+    released = 0;
+    run("after the abort", in_order.size() + RandomCount / 4, 0);
+
+    // Abort of both slots in traffic with backpressure, then the next jobs without a reset
+    admit_percent = 80;
+    rel_stall_percent = 50;
+    max_delay = 200;
+    admitted = 0;
+    released = 0;
+    admit_limit = RandomCount;
+    repeat (Depth * 3) step();
+    run_abort("abort of both slots", 2'b11);
+    check(in_order.size() == 0 && credits == Depth, "abort of both slots: entries or credits left");
+    admitted = 0;
+    released = 0;
+    run("after the second abort", RandomCount / 4, 0);
 
     $display("%s: %0d passed, %0d failed", Name, passed, failed);
     if (failed == 0 && passed > 0) begin

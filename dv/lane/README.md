@@ -44,7 +44,12 @@ simulation with `+test=all`. `+trace` prints every pass and fill row.
 | downlink | downlink precoding with the norm pass |
 | mixed_modes | MMSE, downlink and box jobs back to back |
 | refill_after_emit | a quarter refilled in the cycle after its last user's emit pass |
-| idle_fields | random field values on `PASS_NONE` commands |
+| idle_fields | random field values on `PASS_NONE` commands, except first, which drops the rx queue head |
 | residual_headroom | box mode, 64-QAM, two layers, eight iterations: h1 is 1 on antennas 0..62 and -1 on antenna 63, h2 is 3.1 on antenna 63 only, and both layers send level 7. The first step leaves 21.4 on antenna 63, beyond a Q4.11 residual. Besides the bit-exact check, both z must come out within 0.05 of 7/sqrt(42) in unit power, checked in real arithmetic. The case works in level units (z of 7.0 is level 7, c = -3), so the box radius of 8.64 levels leaves the solution inside the box. |
+| abort_passes | abort of both job slots with 14 or more contexts busy and REs queued, then two more jobs in the same slots |
+| abort_table | abort while a layer-table write-back waits for the buffer, then two more jobs |
+| abort_result_full | abort with the result FIFO full and never taken, so the lane drops the results itself, then two more jobs |
+
+In the abort tests the sequencer model frees the aborted contexts, drops the queued REs with `PASS_NONE` commands that have first set and reuses no quarter until the lane reports idle. No result or write-back of an aborted slot may be offered, the lane must not be idle in the first cycle, it must be idle within 48 cycles with every result credit back, and the jobs after the abort are checked bit for bit.
 
 Every other test refills a quarter no earlier than 16 cycles after its last user's emit pass.
