@@ -147,6 +147,13 @@ package ldg_model_pkg;
     protected int tag_errors[$];
     protected bit tag_flag[$];
 
+    // Statistics after each RE of a job in output order, for records cut short by an abort.
+    // Entry prefix_base[j] + n holds the sums over the job's first n REs.
+    protected int prefix_base[$];
+    protected longint unsigned input_sat_prefix[$];
+    protected longint unsigned output_sat_prefix[$];
+    protected longint unsigned sinr_prefix[$][MAX_LAYERS];
+
     function new();
       bit_order = reset_bit_order();
       for (int tag = 0; tag < 256; tag++) cancelled[tag] = 1'b0;
@@ -415,6 +422,8 @@ package ldg_model_pkg;
       input_sat = 0;
       output_sat = 0;
       for (int u = 0; u < MAX_LAYERS; u++) sinr_acc[u] = 0;
+      prefix_base[j] = output_sat_prefix.size();
+      push_prefix(input_sat, output_sat, sinr_acc);
 
       // Channel normalization and preprocessing per bundle
       for (int b = 0; b < bundles; b++) begin
@@ -478,6 +487,7 @@ package ldg_model_pkg;
               sinr_acc[u] = sinr_accumulate(sinr_acc[u], params[u], job.inv_re_count);
             end
           end
+          push_prefix(input_sat, output_sat, sinr_acc);
         end
       end
 
@@ -504,6 +514,60 @@ package ldg_model_pkg;
       record_job.push_back(j);
     endfunction
 
+    function void push_prefix(longint unsigned input_sat, longint unsigned output_sat,
+                              longint unsigned sinr_acc[MAX_LAYERS]);
+      input_sat_prefix.push_back(input_sat);
+      output_sat_prefix.push_back(output_sat);
+      sinr_prefix.push_back(sinr_acc);
+    endfunction
+
+    // Statistics of job j over its first n REs
+    function record_t prefix_record(int j, int n, record_t base);
+      record_t rec;
+      int position;
+      rec = base;
+      position = prefix_base[j] + n;
+      rec.input_saturations = 32'(saturate_count(input_sat_prefix[position], 32));
+      rec.output_saturations = 16'(saturate_count(output_sat_prefix[position], 16));
+      rec.sinr_mean = '0;
+      if (jobs[j].job.mode != MODE_DOWNLINK) begin
+        for (int u = 0; u < int'(jobs[j].job.layers); u++) begin
+          rec.sinr_mean[u] = sinr_mean(sinr_prefix[position][u]);
+        end
+      end
+      return rec;
+    endfunction
+
+    // Bounds of every count in the record of job j aborted after re_count complete REs. The
+    // input side may have counted any of the beats it took, at least those of the REs that
+    // left, and the output side up to ABORT_OUTPUT_SLACK REs beyond re_count.
+    function void abort_bounds(int j, int re_count, output record_t low, output record_t high);
+      record_t full;
+      int total;
+      int beyond;
+      full   = records[record_position(j)];
+      total  = int'(jobs[j].job.re_count);
+      beyond = re_count + int'(ABORT_OUTPUT_SLACK);
+      if (beyond > total) beyond = total;
+      low = '0;
+      low.index = full.index;
+      low.tag = full.tag;
+      low.status = STATUS_ABORTED;
+      low.re_count = re_count;
+      high = prefix_record(j, beyond, low);
+      low = prefix_record(j, re_count, low);
+      high.input_saturations = full.input_saturations;
+      high.zero_columns = full.zero_columns;
+      high.framing_errors = full.framing_errors;
+      high.tag_errors = full.tag_errors;
+      high.flags = full.flags;
+    endfunction
+
+    function int record_position(int j);
+      foreach (record_job[n]) if (record_job[n] == j) return n;
+      return -1;
+    endfunction
+
     // Everything the block returns for the descriptors and beats given
     function void run();
       record_t rec;
@@ -518,7 +582,12 @@ package ldg_model_pkg;
       framing_errors = {};
       tag_errors = {};
       tag_flag = {};
+      prefix_base = {};
+      input_sat_prefix = {};
+      output_sat_prefix = {};
+      sinr_prefix = {};
       for (int j = 0; j < count; j++) begin
+        prefix_base.push_back(0);
         framing_errors.push_back(0);
         tag_errors.push_back(0);
         tag_flag.push_back(1'b0);

@@ -808,26 +808,231 @@ def abort_open_packet(name):
     return abort_case(name, 30, llr_bp=80, pre_bp=80)
 
 
-# Performance
+# Abort at port-defined points. Events: ("in", stream, job, beats, delay) counts accepted input
+# beats of a job (stream 0 rx, 1 channel, 2 symbols), ("job_out", job, beats, 0, delay) output
+# beats of a job, ("record", n, 0, 0, delay) the AW handshake of the epoch's n-th record,
+# ("rx_stall", cycles, 0, 0, delay) received vectors refused that many cycles in a row, and
+# ("idle", 0, 0, 0, delay) the epoch complete.
 
 
-def perf_case(name, bundle_size, bundles=96, symbols=14):
-    result = new_case(name, "perf", rx_gap=0, chan_gap=0, llr_bp=0, axi_latency=2, rx_after_chan=1, perf=1,
-                      perf_check=int(bundle_size == 12))
+def reuse_jobs(rng, epoch, aborted, first_index):
+    """Small jobs on the aborted jobs' buffer bundles, one per direction that was aborted"""
+    index = first_index
+    for direction in (True, False):
+        old = [job for job in aborted if job.uplink == direction]
+        if not old:
+            continue
+        if direction:
+            job = uplink(rng, index, layers=4, iterations=2, bundle_size=2, bundle_count=2, symbols=2,
+                         first_bundle=old[0].first_bundle)
+        else:
+            job = downlink(rng, index, layers=3, iterations=2, bundle_size=2, bundle_count=2, symbols=2,
+                           first_bundle=old[0].first_bundle)
+        epoch.add(job, rng)
+        index += 1
+
+
+def abort_at(name, jobs, at, kind="abort", reset_after=None, **knobs):
+    """Jobs made by jobs(rng), an abort at a port event, then new jobs on the freed bundles"""
+    result = new_case(name, "ci", **knobs)
     rng = rng_of(name)
-    epoch = Epoch()
-    epoch.add(uplink(rng, 0, layers=8, iterations=3, antennas=64, bundle_size=bundle_size, bundle_count=bundles,
-                     symbols=symbols, snr_db=15.0), rng)
-    result.epochs.append(epoch)
+    before = Epoch()
+    for job in jobs(rng):
+        before.add(job, rng)
+    after = Epoch(kind=kind, at=at, reset_after=reset_after)
+    reuse_jobs(rng, after, before.jobs, 0 if kind == "abort_reset" else len(before.jobs))
+    result.epochs += [before, after]
     return result
 
 
-for size in (1, 2, 4, 6, 8, 12):
-    def make(name, size=size):
-        return perf_case(name, size)
+def small_downlink(rng, index, **fields):
+    params = dict(layers=2, iterations=2, bundle_size=2, bundle_count=2, symbols=2)
+    params.update(fields)
+    return downlink(rng, index, **params)
 
-    make.__name__ = f"perf_bundle_{size}"
-    CASES[make.__name__] = ("perf", make)
+
+@case()
+def abort_chan_fill(name):
+    """Abort in the middle of a sixteen-layer channel fill"""
+    return abort_at(name, lambda rng: [
+        uplink(rng, 0, layers=16, iterations=2, bundle_size=2, bundle_count=4, symbols=2),
+        small_downlink(rng, 1),
+    ], ("in", 1, 0, 50, 0))
+
+
+@case()
+def abort_preprocessing(name):
+    """Abort two cycles after the first bundle's last column is accepted, while it is preprocessed"""
+    return abort_at(name, lambda rng: [
+        uplink(rng, 0, layers=8, iterations=2, bundle_size=2, bundle_count=3, symbols=2),
+    ], ("in", 1, 0, 16, 2), rx_gap=0, chan_gap=0)
+
+
+@case()
+def abort_table_writeback(name):
+    """Abort about when the first bundle's layer table is written back"""
+    return abort_at(name, lambda rng: [
+        uplink(rng, 0, layers=4, iterations=2, bundle_size=2, bundle_count=3, symbols=2),
+    ], ("in", 1, 0, 8, 30), rx_gap=0, chan_gap=0)
+
+
+@case()
+def abort_all_contexts(name):
+    """Abort once 128 REs of eight iterations are admitted, so every context of every lane is busy"""
+    return abort_at(name, lambda rng: [
+        uplink(rng, 0, layers=8, iterations=8, bundle_size=12, bundle_count=8, symbols=2),
+    ], ("in", 0, 0, 256, 10), rx_gap=0, chan_gap=0, llr_bp=0, rx_after_chan=1)
+
+
+@case()
+def abort_reorder_full(name):
+    """LLR stream stalled until received vectors are refused for 400 cycles, then abort and release"""
+    return abort_at(name, lambda rng: [
+        uplink(rng, 0, layers=4, iterations=1, bundle_size=12, bundle_count=4, symbols=8),
+    ], ("rx_stall", 400, 0, 0, 0), rx_gap=0, chan_gap=0, llr_bp=0, llr_hold_abort=40)
+
+
+@case()
+def abort_open_packet_symbols(name):
+    """Equalized symbols of twelve layers (two beats per RE) under 80% backpressure, abort mid-RE"""
+    return abort_at(name, lambda rng: [
+        uplink(rng, 0, layers=12, iterations=2, bundle_size=3, bundle_count=2, symbols=3, out_symbols=1,
+               snr_db=20.0),
+    ], ("job_out", 0, 7, 0, 0), llr_bp=80)
+
+
+@case()
+def abort_record_write(name):
+    """Abort two cycles after the first job's record write starts, with the second job running"""
+    return abort_at(name, lambda rng: [
+        uplink(rng, 0, layers=2, iterations=1, bundle_size=2, bundle_count=1, symbols=1),
+        uplink(rng, 1, layers=8, iterations=4, bundle_size=6, bundle_count=4, symbols=4, first_bundle=1),
+    ], ("record", 1, 0, 0, 2), llr_bp=0)
+
+
+@case()
+def abort_downlink(name):
+    """Abort a downlink job with precoded vectors leaving under backpressure"""
+    return abort_at(name, lambda rng: [
+        downlink(rng, 0, layers=6, iterations=3, bundle_size=3, bundle_count=3, symbols=3),
+    ], ("job_out", 0, 6, 0, 0), pre_bp=30)
+
+
+@case()
+def abort_mode_change(name):
+    """Abort two cycles after the first symbol beat of a downlink job behind an uplink job"""
+    return abort_at(name, lambda rng: [
+        uplink(rng, 0, layers=4, iterations=2, bundle_size=2, bundle_count=2, symbols=2),
+        downlink(rng, 1, layers=4, iterations=2, bundle_size=2, bundle_count=3, symbols=3),
+    ], ("in", 2, 1, 1, 2), rx_gap=0, chan_gap=0, sym_gap=0)
+
+
+@case()
+def abort_layers_1(name):
+    return abort_at(name, lambda rng: [
+        uplink(rng, 0, layers=1, iterations=3, bundle_size=4, bundle_count=3, symbols=3),
+    ], ("job_out", 0, 10, 0, 0))
+
+
+@case()
+def abort_layers_16(name):
+    """Sixteen layers of 16-QAM, two LLR beats per RE, abort after an odd beat"""
+    return abort_at(name, lambda rng: [
+        uplink(rng, 0, layers=16, iterations=2, bundle_size=2, bundle_count=2, symbols=3, snr_db=12.0),
+    ], ("job_out", 0, 5, 0, 0))
+
+
+@case()
+def abort_first_cycle(name):
+    """New descriptors, beats and an APB access in the first cycle after ABORT_DONE"""
+    return abort_at(name, lambda rng: [
+        uplink(rng, 0, layers=4, iterations=3, bundle_size=3, bundle_count=2, symbols=3),
+        small_downlink(rng, 1),
+    ], ("job_out", 0, 4, 0, 0), abort_first_cycle=1, rx_gap=0, chan_gap=0, sym_gap=0)
+
+
+@case()
+def abort_idle(name):
+    """Abort with no job in flight: ABORT_DONE and no record"""
+    return abort_at(name, lambda rng: [
+        uplink(rng, 0, layers=2, iterations=1, bundle_size=2, bundle_count=1, symbols=1),
+    ], ("idle", 0, 0, 0, 20))
+
+
+@case()
+def abort_twice(name):
+    """ABORT written again four cycles after the first, while STATUS.ABORTING is set"""
+    return abort_at(name, lambda rng: [
+        uplink(rng, 0, layers=4, iterations=3, bundle_size=3, bundle_count=2, symbols=3),
+        small_downlink(rng, 1),
+    ], ("job_out", 0, 6, 0, 0), abort_again=4)
+
+
+@case()
+def abort_reset_drain(name):
+    """Reset 30 cycles into an abort, then a normal job"""
+    return abort_at(name, lambda rng: [
+        uplink(rng, 0, layers=4, iterations=3, bundle_size=3, bundle_count=2, symbols=3),
+        small_downlink(rng, 1),
+    ], ("job_out", 0, 6, 0, 0), kind="abort_reset", reset_after=30)
+
+
+@case()
+def abort_desc_fetch(name):
+    """Abort one cycle after the second job's descriptor read is accepted: the read completes, is
+    discarded and is made again after ABORT_DONE, so the second job runs in full"""
+    result = new_case(name, "ci", desc_early=4, axi_latency=8)
+    rng = rng_of(name)
+    before = Epoch()
+    first = uplink(rng, 0, layers=4, iterations=3, bundle_size=3, bundle_count=2, symbols=3)
+    before.add(first, rng)
+    after = Epoch(kind="abort", at=("desc", 2, 0, 0, 1))
+    after.add(uplink(rng, 1, layers=3, iterations=2, bundle_size=2, bundle_count=2, symbols=2, first_bundle=8), rng)
+    reuse_jobs(rng, after, before.jobs, 2)
+    result.epochs += [before, after]
+    return result
+
+
+@case()
+def abort_halted(name):
+    """Abort while a rejected descriptor's record waits behind the running job: the error record
+    follows the aborted job's record and the ring stays halted"""
+    result = new_case(name, "ci")
+    rng = rng_of(name)
+    before = Epoch()
+    first = uplink(rng, 0, layers=4, iterations=3, bundle_size=3, bundle_count=2, symbols=3)
+    before.add(first, rng)
+    before.add(uplink(rng, 1, layers=2, iterations=1, bundle_size=2, bundle_count=1, symbols=1, first_bundle=6,
+                      raw_layers=0), rng, send=False)
+    after = Epoch(kind="abort", at=("job_out", 0, 6, 0, 0))
+    reuse_jobs(rng, after, [first], 2)
+    result.epochs += [before, after]
+    return result
+
+
+@case()
+def abort_no_input(name):
+    """Abort 150 cycles after the descriptors are posted, with every input stream held back"""
+    return abort_at(name, lambda rng: [
+        uplink(rng, 0, layers=4, iterations=2, bundle_size=2, bundle_count=2, symbols=2),
+        small_downlink(rng, 1),
+    ], ("cycle", 0, 0, 0, 150), stream_delay=1000)
+
+
+@case()
+def admission_double_retry(name):
+    """LLR stream stalled 6,000 cycles, so the reorder buffer and result FIFOs fill and results
+    retry for credits turn after turn, then released"""
+    return one_job_case(name, "ci", dict(layers=8, iterations=3, bundle_size=12, bundle_count=4, symbols=8),
+                        knobs=dict(rx_gap=0, chan_gap=0, llr_bp=0, llr_hold=6000, latency_report=1,
+                                   expect_rx_stall=3000))
+
+
+# Performance
+
+import perf_cases  # noqa: E402
+
+CASES.update(perf_cases.CASES)
 
 
 def main():

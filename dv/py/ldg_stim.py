@@ -381,8 +381,10 @@ def sym_beats(job, rng):
 
 @dataclass
 class Epoch:
-    kind: str = "start"  # start, reset or abort
+    kind: str = "start"  # start, reset, abort, or abort_reset (reset in the middle of the abort)
     trigger: int = 0  # output beats seen before the reset or abort
+    at: tuple = None  # (event, a, b, c, delay) replacing trigger, see the testbench's case reader
+    reset_after: int = None  # abort_reset: cycles from the ABORT write to the reset
     jobs: list = field(default_factory=list)
     beats: dict = field(default_factory=lambda: {"rx": [], "chan": [], "sym": []})
 
@@ -416,6 +418,11 @@ class Case:
                 out.write("bitorder " + " ".join(f"{w:08x}" for w in bit_order_words(self.bit_order)) + "\n")
             for epoch in self.epochs:
                 out.write(f"epoch {epoch.kind} {epoch.trigger}\n")
+                if epoch.at is not None:
+                    event, a, b, c, delay = epoch.at
+                    out.write(f"at {event} {a} {b} {c} {delay}\n")
+                if epoch.reset_after is not None:
+                    out.write(f"reset_after {epoch.reset_after}\n")
                 for job in epoch.jobs:
                     out.write(f"desc {job.index} {int.from_bytes(job.descriptor(), 'little'):0128x}\n")
                 for stream in ("chan", "rx", "sym"):

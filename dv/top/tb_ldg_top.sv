@@ -9,7 +9,7 @@ module tb_ldg_top;
   localparam logic [AXI_ADDR_W-1:0] CPL_BASE = 64'h0000_0002_0000_0800;
   localparam int MAX_REPORTS = 20;
   localparam longint CYCLES_TOLERANCE = 2;
-  localparam longint ABORT_SLACK = 64;
+  localparam int NUM_OUT_STREAMS = 2;
 
   // Testbench code reads only the fields of the wide package structs that it checks, and the
   // case reader fills some variables through $fscanf, which lint does not follow.
@@ -20,6 +20,11 @@ module tb_ldg_top;
   class epoch_data;
     string kind;
     int trigger;
+    // Port or register event that starts the epoch, its arguments and a delay in cycles
+    string at_event = "out";
+    int at_args[3];
+    int at_delay = 0;
+    int reset_after = -1;
     int desc_index[$];
     desc_t descs[$];
     in_beat_t beats[NUM_STREAMS][$];
@@ -223,7 +228,29 @@ module tb_ldg_top;
           epoch = new();
           rc = $fscanf(fd, "%s %d", epoch.kind, epoch.trigger);
           if (rc != 2) $fatal(1, "bad epoch line in %s", path);
+          epoch.at_args[0] = epoch.trigger;
           epochs.push_back(epoch);
+        end
+        // Event that starts the epoch instead of an output beat count: out, job_out, in,
+        // cycle, record, desc, rx_stall or idle, three arguments and a delay in cycles
+        "at": begin
+          rc = $fscanf(
+              fd,
+              "%s %d %d %d %d",
+              name,
+              epoch.at_args[0],
+              epoch.at_args[1],
+              epoch.at_args[2],
+              epoch.at_delay
+          );
+          if (rc != 5 || epoch == null) $fatal(1, "bad at line in %s", path);
+          if (!(name inside {"out", "job_out", "in", "cycle", "record", "desc", "rx_stall", "idle"}))
+            $fatal(1, "unknown event '%s' in %s", name, path);
+          epoch.at_event = name;
+        end
+        "reset_after": begin
+          rc = $fscanf(fd, "%d", epoch.reset_after);
+          if (rc != 1 || epoch == null) $fatal(1, "bad reset_after line in %s", path);
         end
         "desc": begin
           rc = $fscanf(fd, "%d %h", index, desc_bits);
@@ -278,11 +305,58 @@ module tb_ldg_top;
   int pending_error_index[$];
   bit cancelled_carry[256];
 
+  // Abort of the running epoch, seen at the ports. abort_edge is the cycle of the edge that ends
+  // the first ABORT write's access phase.
+  longint abort_edge;
+  longint abort_done_cycle = -1;
+  int records_before_abort = 0;
+  int early_posted = 0;
+  int abort_writes;
+  bit offered_at_abort[NUM_OUT_STREAMS];
+  int beats_after_abort[NUM_OUT_STREAMS];
+  int closing_beats[NUM_OUT_STREAMS];
+  int open_job[NUM_OUT_STREAMS];
+  longint abort_wait_cycles;
+  longint final_out_cycle[$];
+  int res_out[$];
+  int beats_out[$];
+  bit closed_job[$];
+  longint record_cycle[$];
+  longint closed_cycle[$];
+
+  // Records of aborted jobs, checked once the abort has ended, because a record written in the
+  // cycle of the job's last beat must see that beat counted
+  record_t aborted_records[$];
+  int aborted_record_jobs[$];
+
+  // Trigger of the next epoch
+  epoch_data watched;
+  longint trigger_cycle;
+  int records_in_epoch;
+  int reads_in_epoch;
+  int rx_stall_run;
+  int in_count[$][NUM_STREAMS];
+  bit llr_hold_done = 1'b0;
+
+  // Burst state on the AXI4 port
+  bit read_open;
+  bit ar_valid_before;
+  int longest_rx_stall;
+  bit write_open;
+
+  // Per-RE latency, from the last input beat to the last output beat
+  longint latencies[$];
+
   // Performance figures
   longint first_rx_cycle = -1;
   longint last_llr_cycle = -1;
   longint worst_latency = 0;
   int worst_latency_re = -1;
+
+  longint last_chan_in[int];
+
+  // Output beats as they left the block, for the accuracy reports
+  int out_dump_fd = 0;
 
   function automatic int re_key(int job, int re);
     return (job << 16) | re;
@@ -299,8 +373,15 @@ module tb_ldg_top;
     if (stream == STREAM_RX && first_rx_cycle < 0) first_rx_cycle = cycle;
     use_entry = model.uses[stream][position];
     if (use_entry.job < 0) return;
+    in_count[use_entry.job][stream]++;
+    if (watched != null && watched.at_event == "in" && trigger_cycle < 0 &&
+        watched.at_args[0] == stream && watched.at_args[1] == model.jobs[use_entry.job].index &&
+        watched.at_args[2] == in_count[use_entry.job][stream]) begin
+      trigger_cycle = cycle;
+    end
     if (first_in[use_entry.job] < 0) first_in[use_entry.job] = cycle;
     if (first_in_stream[use_entry.job][stream] < 0) first_in_stream[use_entry.job][stream] = cycle;
+    if (stream == STREAM_CHAN) last_chan_in[use_entry.job] = cycle;
     if (stream != STREAM_CHAN && use_entry.item_last) begin
       re_in_cycle[re_key(use_entry.job, use_entry.item)] = cycle;
     end
@@ -324,6 +405,61 @@ module tb_ldg_top;
     );
   endfunction
 
+  function automatic bit after_abort();
+    return abort_edge >= 0 && cycle > abort_edge;
+  endfunction
+
+  // A job is complete when its last output beat was accepted no later than the abort's edge
+  function automatic bit job_aborted(int j);
+    return abort_edge >= 0 && model.is_accepted(j) &&
+        !(final_out_cycle[j] >= 0 && final_out_cycle[j] <= abort_edge);
+  endfunction
+
+  // The beat that closes a packet cut short by the abort
+  function automatic void check_closing_beat(
+      bit wide, logic [WIDE_W-1:0] data, logic [NARROW_W/8-1:0] keep, out_user_t user, logic last);
+    int    j;
+    int    stream;
+    string stream_name;
+    stream = int'(wide);
+    stream_name = wide ? "precoded" : "LLR";
+    if (!after_abort()) begin
+      fail($sformatf("%s beat with TUSER.aborted set and no abort written", stream_name));
+      return;
+    end
+    closing_beats[stream]++;
+    if (closing_beats[stream] > 1) fail($sformatf("second closing %s beat", stream_name));
+    j = open_job[stream];
+    if (j < 0) begin
+      fail($sformatf("closing %s beat, tag %0d, with no packet open", stream_name, user.tag));
+      return;
+    end
+    if (!last) fail($sformatf("closing %s beat without TLAST", stream_name));
+    if (user.sof) fail($sformatf("closing %s beat with TUSER.sof set", stream_name));
+    if (user.tag != model.jobs[j].job.tag) begin
+      fail($sformatf(
+           "closing %s beat tag %0d, expected %0d", stream_name, user.tag, model.jobs[j].job.tag));
+    end
+    if (user.symbols != model.jobs[j].job.out_symbols) begin
+      fail($sformatf(
+           "closing %s beat TUSER.symbols %0d, expected %0d",
+           stream_name,
+           user.symbols,
+           model.jobs[j].job.out_symbols
+           ));
+    end
+    if ((wide ? data : WIDE_W'(data[NARROW_W-1:0])) != '0)
+      fail($sformatf("closing %s beat with TDATA not zero", stream_name));
+    if (!wide && keep != '0) fail($sformatf("closing LLR beat with TKEEP %h", keep));
+    if (record_cycle[j] >= 0 && record_cycle[j] < cycle) begin
+      fail($sformatf("closing %s beat after the record of job %0d", stream_name, model.jobs[j].index
+           ));
+    end
+    closed_job[j] = 1'b1;
+    closed_cycle[j] = cycle;
+    open_job[stream] = -1;
+  endfunction
+
   // Outputs: every beat against the model
   function automatic void check_output(bit wide, logic [WIDE_W-1:0] data,
                                        logic [NARROW_W/8-1:0] keep, out_user_t user, logic last);
@@ -341,9 +477,9 @@ module tb_ldg_top;
       return;
     end
 
-    // A beat that closes a packet cut by an abort ends the epoch's expectations
-    if (aborting && user.aborted) begin
-      if (!last) fail($sformatf("%s beat with TUSER.aborted but no TLAST", stream_name));
+    // A beat that closes a packet cut by an abort ends the aborted job on its stream
+    if (user.aborted) begin
+      check_closing_beat(wide, data, keep, user, last);
       if (wide) pre_next = model.pre.size();
       else llr_next = model.llr.size();
       return;
@@ -362,6 +498,17 @@ module tb_ldg_top;
     end
     where = out_beat_text(expected);
     width = wide ? WIDE_W : NARROW_W;
+
+    // After the abort only the beat offered at its edge may still leave
+    if (after_abort()) begin
+      if (closed_job[expected.job] ||
+          (record_cycle[expected.job] >= 0 && record_cycle[expected.job] < cycle)) begin
+        fail($sformatf("%s beat of %s after its closing beat or record", stream_name, where));
+      end else if (beats_after_abort[int'(wide)] > 0 || !offered_at_abort[int'(wide)]) begin
+        fail($sformatf("%s beat of aborted %s first offered after the abort", stream_name, where));
+      end
+      beats_after_abort[int'(wide)]++;
+    end
     if (!wide) data[WIDE_W-1:NARROW_W] = '0;
     if (data != expected.data) begin
       first_byte = -1;
@@ -388,10 +535,35 @@ module tb_ldg_top;
            ));
     end
 
+    if (out_dump_fd != 0) begin
+      if (wide) begin
+        $fdisplay(out_dump_fd, "pre seen %0d %0d %h", model.jobs[expected.job].job.index,
+                  expected.re, data);
+      end else begin
+        $fdisplay(out_dump_fd, "llr seen %0d %0d %h %h", model.jobs[expected.job].job.index,
+                  expected.re, keep, data[NARROW_W-1:0]);
+      end
+    end
+
     last_out[expected.job] = cycle;
+    open_job[int'(wide)]   = last ? -1 : expected.job;
+    beats_out[expected.job]++;
+    if (expected.re_last) res_out[expected.job]++;
+    if (expected.re_last && expected.re == int'(model.jobs[expected.job].job.re_count) - 1) begin
+      final_out_cycle[expected.job] = cycle;
+    end
+    if (watched != null && watched.at_event == "job_out" && trigger_cycle < 0 &&
+        watched.at_args[0] == model.jobs[expected.job].index &&
+        watched.at_args[1] == beats_out[expected.job]) begin
+      trigger_cycle = cycle;
+    end
     if (!wide) last_llr_cycle = cycle;
     if (expected.re_last && re_in_cycle.exists(re_key(expected.job, expected.re))) begin
       latency = cycle - re_in_cycle[re_key(expected.job, expected.re)];
+      latencies.push_back(latency);
+      if (knob("latency_report", 0) != 0) begin
+        $display("latency %s: %0d cycles", where, latency);
+      end
       if (latency > worst_latency) begin
         worst_latency = latency;
         worst_latency_re = expected.re;
@@ -406,6 +578,78 @@ module tb_ldg_top;
       if (pre.tvalid && pre_tready) check_output(1'b1, pre.tdata, '0, pre.tuser, pre.tlast);
     end
   end
+
+  function automatic void check_count(string field, longint seen, longint low, longint high,
+                                      int index);
+    if (seen < low || seen > high) begin
+      fail($sformatf("  aborted job %0d: %s %0d outside [%0d, %0d]", index, field, seen, low, high
+           ));
+    end
+  endfunction
+
+  // Record of a job stopped by the abort: counts within the model's bounds for the REs that left
+  function automatic void check_aborted_record(record_t seen, int j);
+    record_t low;
+    record_t high;
+    int index;
+    index = model.jobs[j].index;
+    model.abort_bounds(j, res_out[j], low, high);
+    if (seen.index != low.index || seen.tag != low.tag || seen.status != STATUS_ABORTED) begin
+      fail($sformatf(
+           "record index %0d tag %0d status %0d, expected aborted job %0d (tag %0d, status 3)",
+           seen.index,
+           seen.tag,
+           seen.status,
+           low.index,
+           low.tag
+           ));
+    end
+    if (seen.re_count != res_out[j]) begin
+      fail($sformatf(
+           "  aborted job %0d: re_count %0d, %0d REs left whole", index, seen.re_count, res_out[j]
+           ));
+    end
+    if (seen.cycles != 0) fail($sformatf("  aborted job %0d: cycles %0d", index, seen.cycles));
+    if (seen.error_code != 0)
+      fail($sformatf("  aborted job %0d: error_code %0d", index, seen.error_code));
+    check_count("input_saturations", longint'(seen.input_saturations),
+                longint'(low.input_saturations), longint'(high.input_saturations), index);
+    check_count("output_saturations", longint'(seen.output_saturations),
+                longint'(low.output_saturations), longint'(high.output_saturations), index);
+    check_count("zero_columns", longint'(seen.zero_columns), longint'(low.zero_columns),
+                longint'(high.zero_columns), index);
+    check_count("framing_errors", longint'(seen.framing_errors), longint'(low.framing_errors),
+                longint'(high.framing_errors), index);
+    check_count("tag_errors", longint'(seen.tag_errors), longint'(low.tag_errors),
+                longint'(high.tag_errors), index);
+    for (int u = 0; u < MAX_LAYERS; u++) begin
+      check_count($sformatf("sinr_mean[%0d]", u), longint'(seen.sinr_mean[u]),
+                  longint'(low.sinr_mean[u]), longint'(high.sinr_mean[u]), index);
+    end
+    if (seen.flags[FLAG_FRAMING] != (seen.framing_errors != 0) ||
+        seen.flags[FLAG_TAG] != (seen.tag_errors != 0) ||
+        seen.flags[FLAG_INPUT_SAT] != (seen.input_saturations != 0) ||
+        seen.flags[FLAG_OUTPUT_SAT] != (seen.output_saturations != 0) ||
+        seen.flags[FLAG_ZERO_COLUMN] != (seen.zero_columns != 0) ||
+        (seen.flags & ~high.flags) != 0) begin
+      fail($sformatf(
+           "  aborted job %0d: flags %b do not match its counts (full job %b)",
+           index,
+           seen.flags,
+           high.flags
+           ));
+    end
+    if (seen.reserved_2 != 0 || seen.reserved_8 != 0 || seen.reserved_32 != 0)
+      fail($sformatf("  aborted job %0d: reserved bytes not zero", index));
+    if (closed_job[j] && closed_cycle[j] > record_cycle[j])
+      fail($sformatf("  aborted job %0d: record written before its closing beat", index));
+  endfunction
+
+  function automatic void check_aborted_records();
+    foreach (aborted_records[n]) check_aborted_record(aborted_records[n], aborted_record_jobs[n]);
+    aborted_records.delete();
+    aborted_record_jobs.delete();
+  endfunction
 
   // Completion records against the model, every field but cycles exactly
   function automatic void check_record(logic [AXI_ADDR_W-1:0] entry_addr,
@@ -443,17 +687,10 @@ module tb_ldg_top;
       pending_error_index.push_back(int'(expected.index));
     end
 
-    // After an abort only index, tag and status are defined
-    if (aborting && seen.status == STATUS_ABORTED) begin
-      if (seen.index != expected.index || seen.tag != expected.tag) begin
-        fail($sformatf(
-             "aborted record index %0d tag %0d, expected index %0d tag %0d",
-             seen.index,
-             seen.tag,
-             expected.index,
-             expected.tag
-             ));
-      end
+    record_cycle[j] = cycle;
+    if (job_aborted(j)) begin
+      aborted_records.push_back(seen);
+      aborted_record_jobs.push_back(j);
       return;
     end
 
@@ -503,16 +740,6 @@ module tb_ldg_top;
         fail("  reserved bytes not zero");
     end
 
-    // A job still sending well after the abort must not complete normally
-    if (aborting && abort_cycle >= 0 && expected.status == STATUS_OK &&
-        last_out[j] > abort_cycle + ABORT_SLACK) begin
-      fail($sformatf(
-           "job %0d completed with status OK, last output beat %0d cycles after the abort",
-           expected.index,
-           last_out[j] - abort_cycle
-           ));
-    end
-
     // Cycles from the first accepted input beat to the last output beat
     if (expected.status == STATUS_OK) begin
       if (first_in[j] < 0 || last_out[j] < 0) begin
@@ -538,6 +765,62 @@ module tb_ldg_top;
     end
   endfunction
 
+  // Port events of the abort and of the triggers
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        write_open = 1'b1;
+        records_in_epoch++;
+        if (watched != null && watched.at_event == "record" && trigger_cycle < 0 &&
+            watched.at_args[0] == records_in_epoch)
+          trigger_cycle = cycle;
+      end
+      if (axi_rsp.b_valid && axi_req.b_ready) write_open = 1'b0;
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        read_open = 1'b1;
+        reads_in_epoch++;
+        if (watched != null && watched.at_event == "desc" && trigger_cycle < 0 &&
+            watched.at_args[0] == reads_in_epoch)
+          trigger_cycle = cycle;
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r_last) read_open = 1'b0;
+      rx_stall_run = (rx.tvalid && !rx_tready) ? rx_stall_run + 1 : 0;
+      if (rx_stall_run > longest_rx_stall) longest_rx_stall = rx_stall_run;
+      if (watched != null && watched.at_event == "rx_stall" && trigger_cycle < 0 &&
+          rx_stall_run == watched.at_args[0])
+        trigger_cycle = cycle;
+
+      // A read already requested completes, but no new fetch starts while the abort runs
+      if (axi_req.ar_valid && !ar_valid_before && after_abort() && cycle > abort_edge + 1 &&
+          abort_done_cycle < 0 && !irq)
+        fail("descriptor read requested during the abort");
+      ar_valid_before = axi_req.ar_valid && !axi_rsp.ar_ready;
+
+      // Time the abort may spend waiting on the output streams and the memory
+      if (after_abort() && abort_done_cycle < 0) begin
+        if ((llr.tvalid && !llr_tready) || (pre.tvalid && !pre_tready) || axi_req.ar_valid ||
+            axi_req.aw_valid || axi_req.w_valid || read_open || write_open)
+          abort_wait_cycles++;
+      end
+
+      if (apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite &&
+          apb_req.paddr == REG_CTRL && apb_req.pwdata[CTRL_ABORT]) begin
+        abort_writes++;
+        if (abort_edge < 0) begin
+          abort_edge = cycle;
+          offered_at_abort[0] = llr.tvalid && !llr_tready;
+          offered_at_abort[1] = pre.tvalid && !pre_tready;
+        end
+      end
+    end else begin
+      read_open = 1'b0;
+      write_open = 1'b0;
+      ar_valid_before = 1'b0;
+      rx_stall_run = 0;
+    end
+  end
+
   always @(posedge clk_i) begin
     while (u_mem.write_addr.size() > 0) begin
       check_record(u_mem.write_addr.pop_front(), u_mem.write_data.pop_front(),
@@ -546,7 +829,6 @@ module tb_ldg_top;
   end
 
   // Watchdog
-  /* verilator lint_off BLKSEQ */
   always @(posedge clk_i) begin
     if (model != null && cycle - last_progress > longint'(knob("watchdog", 20000))) begin
       fail($sformatf(
@@ -880,12 +1162,41 @@ module tb_ldg_top;
     first_in.delete();
     first_in_stream.delete();
     last_out.delete();
+    final_out_cycle.delete();
+    res_out.delete();
+    beats_out.delete();
+    closed_job.delete();
+    record_cycle.delete();
+    closed_cycle.delete();
+    aborted_records.delete();
+    aborted_record_jobs.delete();
+    in_count.delete();
     foreach (model.jobs[j]) begin
       first_in.push_back(-1);
       first_in_stream.push_back('{-1, -1, -1});
       last_out.push_back(-1);
+      final_out_cycle.push_back(-1);
+      res_out.push_back(0);
+      beats_out.push_back(0);
+      closed_job.push_back(1'b0);
+      record_cycle.push_back(-1);
+      closed_cycle.push_back(-1);
+      in_count.push_back('{0, 0, 0});
     end
     re_in_cycle.delete();
+    abort_edge = -1;
+    abort_done_cycle = -1;
+    abort_writes = 0;
+    abort_wait_cycles = 0;
+    for (int stream = 0; stream < NUM_OUT_STREAMS; stream++) begin
+      offered_at_abort[stream] = 1'b0;
+      beats_after_abort[stream] = 0;
+      closing_beats[stream] = 0;
+      open_job[stream] = -1;
+    end
+    records_in_epoch = 0;
+    reads_in_epoch = 0;
+    trigger_cycle = -1;
   endfunction
 
   // Expected outputs of an epoch, for the accuracy reports
@@ -935,6 +1246,136 @@ module tb_ldg_top;
     u_chan_source.hold = chan_hold;
   endfunction
 
+  function automatic bit is_abort(epoch_data epoch);
+    return epoch != null && (epoch.kind == "abort" || epoch.kind == "abort_reset");
+  endfunction
+
+  // Streams and descriptors of an epoch that follows an abort, without a reset. With now set,
+  // the descriptors are posted by an access whose setup phase is in the current cycle.
+  task automatic start_after_abort(epoch_data epoch, bit now);
+    logic error;
+    build_model(epoch);
+    $display("model: %0d LLR beats, %0d precoded beats, %0d records", model.llr.size(),
+             model.pre.size(), model.records.size());
+    epoch_live = 1'b1;
+    hold_sources(1'b0, 1'b0);
+    push_beats(epoch);
+    posted = 0;
+    if (now) begin
+      while (posted < epoch.descs.size()) begin
+        if (epoch.desc_index[posted] != desc_prod) $fatal(1, "descriptor index off the ring");
+        for (int w = 0; w < DESC_BYTES / 8; w++) begin
+          u_mem.write_word(DESC_BASE + 64'(DESC_BYTES * desc_prod + 8 * w),
+                           epoch.descs[posted][64*w+:64]);
+        end
+        posted_slots.push_back(desc_prod);
+        desc_prod = (desc_prod + 1) % desc_size;
+        posted++;
+      end
+      u_apb.write(REG_DESC_PROD, desc_prod, error, 1'b1);
+      if (error) fail("PSLVERR on the DESC_PROD write in the first cycle after ABORT_DONE");
+    end
+  endtask
+
+  // The next epoch's first descriptor, posted ahead so that its fetch can meet the abort
+  task automatic post_early(epoch_data epoch);
+    if (epoch.desc_index[0] != desc_prod) $fatal(1, "descriptor index off the ring");
+    for (int w = 0; w < DESC_BYTES / 8; w++) begin
+      u_mem.write_word(DESC_BASE + 64'(DESC_BYTES * desc_prod + 8 * w), epoch.descs[0][64*w+:64]);
+    end
+    posted_slots.push_back(desc_prod);
+    desc_prod = (desc_prod + 1) % desc_size;
+    early_posted = 1;
+    reg_write(REG_DESC_PROD, desc_prod);
+  endtask
+
+  // ABORT with ENABLE kept set. IRQ_ENABLE holds only ABORT_DONE while the abort runs, so irq_o
+  // rises in the cycle that ABORT_DONE is set.
+  task automatic start_abort(int e);
+    logic [31:0] status;
+    aborting = 1'b1;
+    records_before_abort = records_written;
+    reg_write(REG_CTRL, (1 << CTRL_ENABLE) | (1 << CTRL_ABORT));
+    $display(
+        "abort written at cycle %0d, %0d output beats into epoch %0d; offered LLR %0d precoded %0d",
+        abort_edge, outputs_seen, e, offered_at_abort[0], offered_at_abort[1]);
+    reg_read(REG_STATUS, status);
+    if (!status[STATUS_ABORTING] && !irq) fail("STATUS.ABORTING clear after the ABORT write");
+  endtask
+
+  // Register checks once irq_o shows ABORT_DONE, and the start of the next epoch
+  task automatic finish_abort(int e, epoch_data next);
+    logic [31:0] status;
+    logic [31:0] irq_status;
+    logic [31:0] consumer;
+    longint took;
+    bit now;
+    abort_done_cycle = cycle;
+    took = abort_done_cycle - abort_edge;
+    $display(
+        "ABORT_DONE at cycle %0d, %0d cycles after the write, %0d of them waiting on streams or memory",
+        cycle, took, abort_wait_cycles);
+    // Four cycles allow for the testbench noticing irq_o behind an APB access of its own
+    if (took > longint'(ABORT_DRAIN_CYCLES) + abort_wait_cycles + 4) begin
+      fail($sformatf(
+           "abort took %0d cycles, over %0d plus %0d cycles of output backpressure or open bursts",
+           took,
+           ABORT_DRAIN_CYCLES,
+           abort_wait_cycles
+           ));
+    end
+    check_aborted_records();
+    if (rec_next != model.records.size()) begin
+      fail($sformatf("ABORT_DONE with %0d of %0d records written", rec_next, model.records.size()));
+    end
+    for (int stream = 0; stream < NUM_OUT_STREAMS; stream++) begin
+      if (open_job[stream] >= 0) begin
+        fail($sformatf(
+             "ABORT_DONE with a %s packet of job %0d left open",
+             stream == 0 ? "LLR" : "precoded",
+             model.jobs[open_job[stream]].index
+             ));
+      end
+    end
+    for (int tag = 0; tag < 256; tag++) cancelled_carry[tag] = model.cancelled[tag];
+    foreach (model.jobs[j]) if (job_aborted(j)) cancelled_carry[model.jobs[j].job.tag] = 1'b1;
+
+    // Registers, and with the case's knob the next jobs in the first cycle after ABORT_DONE
+    now = knob("abort_first_cycle", 0) != 0 && next != null && next.kind == "abort";
+    if (now) begin
+      $display("descriptors and beats of epoch %0d in the first cycle after ABORT_DONE", e + 1);
+      start_after_abort(next, 1'b1);
+    end
+    reg_read(REG_STATUS, status);
+    if (status[STATUS_ABORTING]) fail("STATUS.ABORTING still set with ABORT_DONE");
+    reg_read(REG_IRQ_STATUS, irq_status);
+    if (!irq_status[IRQ_ABORT_DONE]) fail("irq_o high without IRQ_STATUS.ABORT_DONE");
+    if (records_written > records_before_abort && !irq_status[IRQ_JOB_DONE]) begin
+      fail("records written during the abort without IRQ_STATUS.JOB_DONE");
+    end
+    if (!now) begin
+      reg_expect(REG_JOBS_DONE, records_written, "JOBS_DONE after the abort");
+      reg_expect(REG_CPL_PROD, records_written % cpl_size, "CPL_PROD after the abort");
+      // A fetch that met the abort was discarded and is made again. With an error record
+      // written, the ring stays halted on the rejected descriptor until software restarts it.
+      reg_read(REG_DESC_CONS, consumer);
+      if (pending_error_code.size() > 0) begin
+        if (!status[STATUS_HALTED]) fail("STATUS.HALTED cleared by the abort");
+      end else if (int'(consumer[15:0]) != (desc_prod - early_posted + desc_size) % desc_size) begin
+        fail($sformatf(
+             "DESC_CONS %0d after the abort, %0d posted and %0d fetch discarded",
+             consumer[15:0],
+             desc_prod,
+             early_posted
+             ));
+      end
+      if (early_posted != 0) posted_slots.push_back(posted_slots[posted_slots.size()-1]);
+    end
+    reg_write(REG_IRQ_STATUS, 1 << IRQ_ABORT_DONE);
+    reg_write(REG_IRQ_ENABLE, knob("irq_poll", 0) != 0 ? 32'h0 : 32'h7);
+    abort_done = 1'b1;
+  endtask
+
   // Runs epoch e until its outputs and records are complete or the next epoch's trigger
   task automatic run_epoch(int e);
     epoch_data epoch;
@@ -942,14 +1383,20 @@ module tb_ldg_top;
     bit after_reset;
     bit first_cycle;
     bit pushed_early;
+    bit started;
     longint release_cycle;
     longint next_cons_update;
+    longint epoch_start;
+    longint status_poll;
+    logic [31:0] status;
     bit stop;
+    bit fired;
     bit stream_hold;
 
     epoch = epochs[e];
     next = (e + 1 < epochs.size()) ? epochs[e+1] : null;
     after_reset = epoch.kind != "abort";
+    started = epoch.kind == "abort" && knob("abort_first_cycle", 0) != 0;
     first_cycle = knob("first_cycle", 0) != 0;
     pushed_early = 1'b0;
     $display("epoch %0d (%s): %0d descriptors, %0d/%0d/%0d rx/chan/sym beats", e, epoch.kind,
@@ -960,9 +1407,11 @@ module tb_ldg_top;
       assert_reset();
       for (int tag = 0; tag < 256; tag++) cancelled_carry[tag] = 1'b0;
     end
-    build_model(epoch);
-    $display("model: %0d LLR beats, %0d precoded beats, %0d records", model.llr.size(),
-             model.pre.size(), model.records.size());
+    if (!started) begin
+      build_model(epoch);
+      $display("model: %0d LLR beats, %0d precoded beats, %0d records", model.llr.size(),
+               model.pre.size(), model.records.size());
+    end
 
     bit_order_pending = have_bit_order && knob("bit_order_from", 0) > 0;
     if (after_reset) begin
@@ -976,12 +1425,22 @@ module tb_ldg_top;
       end
       release_reset(first_cycle);
       program_block();
+    end else if (started) begin
+      pushed_early = 1'b1;
     end else begin
-      posted = 0;
+      posted = early_posted;
     end
-    aborting   = 1'b0;
+    early_posted = 0;
+    aborting = 1'b0;
     abort_done = 1'b0;
     epoch_live = 1'b1;
+    outputs_seen = 0;
+    watched = next;
+    trigger_cycle = -1;
+    fired = 1'b0;
+
+    // Only ABORT_DONE raises irq_o up to the next abort's end
+    if (is_abort(next)) reg_write(REG_IRQ_ENABLE, 1 << IRQ_ABORT_DONE);
 
     // Streams, held back where the case asks
     if (!pushed_early) begin
@@ -993,17 +1452,43 @@ module tb_ldg_top;
     release_cycle = cycle + longint'(knob("stream_delay", 0));
     next_cons_update = cycle + longint'(knob("cpl_hold", 0));
     last_progress = cycle;
+    epoch_start = cycle;
+    status_poll = cycle;
+    if (next != null && next.at_event == "cycle") trigger_cycle = cycle;
 
     stop = 1'b0;
     while (!stop) begin
       @(negedge clk_i);
+
+      // LLR sink held from the start, up to a time or up to a while after the abort
+      if (e == 0 && !llr_hold_done) begin
+        if (knob("llr_hold", 0) > 0) begin
+          u_llr_sink.hold = cycle < epoch_start + longint'(knob("llr_hold", 0));
+          llr_hold_done   = !u_llr_sink.hold;
+        end else if (knob("llr_hold_abort", -1) >= 0) begin
+          u_llr_sink.hold =
+              !(abort_edge >= 0 && cycle >= abort_edge + longint'(knob("llr_hold_abort", -1)));
+          llr_hold_done = !u_llr_sink.hold;
+        end
+      end
+
       if (!pushed_early) begin
         stream_hold = knob("stream_delay", 0) != 0 && cycle < release_cycle;
         hold_sources(stream_hold || (knob("rx_after_chan", 0) != 0 && !u_chan_source.idle()),
                      stream_hold);
       end
       if (posted < epoch.descs.size() && cycle % 64 == 0) post_descriptors(epoch);
-      if (knob("irq_poll", 0) != 0) begin
+      if (is_abort(
+              next
+          ) && knob(
+              "desc_early", -1
+          ) >= 0 && early_posted == 0 && !aborting && outputs_seen >= knob(
+              "desc_early", -1
+          ))
+        post_early(next);
+      if (aborting) begin
+        if (irq && !abort_done) finish_abort(e, next);
+      end else if (knob("irq_poll", 0) != 0) begin
         if (irq) fail("irq_o high with every IRQ_ENABLE bit clear");
         if (cycle % 64 == 0) service_irq(1'b1);
       end else if (irq) begin
@@ -1014,34 +1499,63 @@ module tb_ldg_top;
         next_cons_update = cycle + longint'(knob("cpl_hold", 0));
       end
 
-      // Reset or abort of the next epoch
-      if (next != null && outputs_seen >= next.trigger) begin
-        if (next.kind == "reset") begin
-          $display("reset after %0d output beats", outputs_seen);
-          stop = 1'b1;
-        end else if (next.kind == "abort" && !aborting) begin
-          aborting = 1'b1;
-          reg_write(REG_CTRL, (1 << CTRL_ENABLE) | (1 << CTRL_ABORT));
-          abort_cycle = cycle;
-          $display("abort at cycle %0d after %0d output beats", cycle, outputs_seen);
+      // While the abort runs, ABORTING and ABORT_DONE change in the same cycle
+      if (aborting && !abort_done && knob(
+              "abort_first_cycle", 0
+          ) == 0 && cycle >= status_poll + 32) begin
+        status_poll = cycle;
+        reg_read(REG_STATUS, status);
+        if (!status[STATUS_ABORTING] && !irq) begin
+          fail("STATUS.ABORTING clear while IRQ_STATUS.ABORT_DONE is not set");
         end
       end
-      if (aborting && abort_done) begin
-        if (rec_next != model.records.size()) begin
-          fail($sformatf(
-               "ABORT_DONE with %0d of %0d records written", rec_next, model.records.size()));
+
+      // The next epoch's trigger
+      if (next != null && !fired) begin
+        if (next.at_event == "out" && outputs_seen >= next.at_args[0] && trigger_cycle < 0) begin
+          trigger_cycle = cycle;
         end
-        foreach (model.jobs[j]) cancelled_carry[model.jobs[j].job.tag] = 1'b1;
-        stop = 1'b1;
+        if (next.at_event == "idle" && epoch_complete() && trigger_cycle < 0) begin
+          trigger_cycle = cycle;
+        end
+        if (trigger_cycle >= 0 && cycle >= trigger_cycle + longint'(next.at_delay)) begin
+          fired = 1'b1;
+          if (next.kind == "reset") begin
+            $display("reset at cycle %0d after %0d output beats", cycle, outputs_seen);
+            stop = 1'b1;
+          end else begin
+            start_abort(e);
+          end
+        end
       end
-      if (!aborting && epoch_complete() && (next == null || next.kind == "start")) stop = 1'b1;
-      if (!aborting && epoch_complete() && next != null && next.kind != "start") begin
-        fail($sformatf("epoch %0d completed before its %s trigger", e, next.kind));
+
+      // Second ABORT write while the first runs
+      if (aborting && !abort_done && abort_writes == 1 && knob(
+              "abort_again", 0
+          ) > 0 && cycle >= abort_edge + longint'(knob(
+              "abort_again", 0
+          ))) begin
+        reg_write(REG_CTRL, (1 << CTRL_ENABLE) | (1 << CTRL_ABORT));
+        $display("abort written again at cycle %0d", cycle);
+      end
+
+      // Reset in the middle of the abort's drain
+      if (aborting && !abort_done && next.kind == "abort_reset" && abort_edge >= 0 &&
+          cycle >= abort_edge + longint'(next.reset_after)) begin
+        $display("reset at cycle %0d, %0d cycles into the abort", cycle, cycle - abort_edge);
+        check_aborted_records();
         stop = 1'b1;
       end
 
+      if (aborting && abort_done) stop = 1'b1;
+      if (!aborting && epoch_complete() && (next == null || next.kind == "start")) stop = 1'b1;
+      if (!aborting && !fired && epoch_complete() && next != null && next.kind != "start" &&
+          !(next.at_event inside {"idle", "cycle"})) begin
+        fail($sformatf("epoch %0d completed before its %s trigger", e, next.kind));
+        stop = 1'b1;
+      end
     end
-    outputs_seen = 0;
+    watched = null;
   endtask
 
   // Drain, final register and port checks
@@ -1082,21 +1596,61 @@ module tb_ldg_top;
   task automatic report_performance();
     longint cycles;
     real throughput;
+    int re_total;
+    re_total = 0;
+    foreach (model.jobs[j]) re_total += int'(model.jobs[j].job.re_count);
     cycles = last_llr_cycle - first_rx_cycle + 1;
-    throughput = real'(model.llr.size() > 0 ? model.jobs[0].job.re_count : 0) / real'(cycles);
+    throughput = real'(model.llr.size() > 0 ? re_total : 0) / real'(cycles);
     $display(
         "perf %s: %0d REs, %0d cycles from first rx beat to last LLR beat, %.4f RE/cycle (target 0.31)",
-        case_name, model.jobs[0].job.re_count, cycles, throughput);
+        case_name, re_total, cycles, throughput);
     $display(
         "perf %s: worst latency %0d cycles from last input beat to last LLR beat (RE %0d, target 640)",
         case_name, worst_latency, worst_latency_re);
+    foreach (model.jobs[j]) begin
+      $display(
+          "perf %s: job %0d: %0d REs, first rx beat %0d, last output beat %0d, channel beats %0d to %0d",
+          case_name, model.jobs[j].job.index, model.jobs[j].job.re_count,
+          first_in_stream[j][STREAM_RX], last_out[j], first_in_stream[j][STREAM_CHAN],
+          last_chan_in.exists(j) ? last_chan_in[j] : -1);
+    end
     if (knob("perf_check", 0) != 0) begin
       if (throughput < 0.31) fail($sformatf("throughput %.4f below 0.31", throughput));
       if (worst_latency > 640) fail($sformatf("latency %0d above 640", worst_latency));
     end
   endtask
 
+  task automatic report_latency();
+    longint sorted[$];
+    longint total;
+    total  = 0;
+    sorted = latencies;
+    sorted.sort();
+    foreach (sorted[n]) total += sorted[n];
+    if (sorted.size() == 0) begin
+      fail("no RE latency measured");
+      return;
+    end
+    $display("latency %s: %0d REs, min %0d, median %0d, mean %0d, max %0d cycles", case_name,
+             sorted.size(), sorted[0], sorted[sorted.size()/2], total / longint'(sorted.size()),
+             sorted[sorted.size()-1]);
+    $display("latency %s: received vectors refused for up to %0d cycles in a row", case_name,
+             longest_rx_stall);
+
+    // Backpressure must have reached the ingress, or the result path never filled
+    if (longest_rx_stall < knob("expect_rx_stall", 0)) begin
+      fail($sformatf(
+           "received vectors refused for at most %0d cycles in a row, expected %0d",
+           longest_rx_stall,
+           knob(
+               "expect_rx_stall", 0
+           )
+           ));
+    end
+  endtask
+
   task automatic finish_test();
+    if (out_dump_fd != 0) $fclose(out_dump_fd);
     if (errors == 0) begin
       $display("PASS %s", case_name);
       $display("PASS");
@@ -1114,7 +1668,22 @@ module tb_ldg_top;
     int dump_fd;
     int unsigned seed;
     int error_slot;
+    abort_edge = -1;
+    abort_writes = 0;
+    abort_wait_cycles = 0;
+    trigger_cycle = -1;
+    records_in_epoch = 0;
+    reads_in_epoch = 0;
+    rx_stall_run = 0;
+    read_open = 1'b0;
+    write_open = 1'b0;
+    ar_valid_before = 1'b0;
+    longest_rx_stall = 0;
     if (!$value$plusargs("case=%s", path)) $fatal(1, "no +case=<file>");
+    if ($value$plusargs("out_dump=%s", dump_path)) begin
+      out_dump_fd = $fopen(dump_path, "w");
+      if (out_dump_fd == 0) $fatal(1, "cannot write %s", dump_path);
+    end
     load_case(path);
     $display("case %s from %s", case_name, path);
 
@@ -1160,6 +1729,7 @@ module tb_ldg_top;
     for (int e = 0; e < epochs.size(); e++) run_epoch(e);
     final_checks();
     if (knob("perf", 0) != 0) report_performance();
+    if (knob("latency_report", 0) != 0) report_latency();
     finish_test();
   end
 
