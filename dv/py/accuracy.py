@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
-"""Detection and precoder accuracy of the bit-exact model against float64 references"""
+"""Detection and precoder accuracy of the RTL or the bit-exact model against float64 references"""
 
 import argparse
 import math
 import os
 import subprocess
 import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
 
 # Small matrices only; threaded BLAS costs more than it gains on a shared machine
 os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
@@ -204,27 +206,49 @@ def main():
     parser.add_argument("--sim", required=True, help="testbench binary")
     parser.add_argument("--res", type=int, default=10000, help="resource elements per SNR point")
     parser.add_argument("--reuse", action="store_true", help="report from the dumps of an earlier run")
+    parser.add_argument("--rtl", action="store_true",
+                        help="simulate the design with its scoreboard and take the outputs it sent")
+    parser.add_argument("--jobs", type=int, default=1, help="simulations at a time")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     names, down_job = generate(args.out, args.res, write=not args.reuse)
 
-    def run_model(name):
+    # The RTL run passes only if the scoreboard matched every beat against the model
+    def run(name):
         dump = os.path.join(args.out, name + ".dump")
         log = os.path.join(args.out, name + ".log")
-        if args.reuse:
-            return dump
-        with open(log, "w") as out:
-            result = subprocess.run([args.sim, f"+case={os.path.join(args.out, name + '.txt')}",
-                                     f"+model_dump={dump}"], stdout=out, stderr=subprocess.STDOUT)
-        if result.returncode != 0:
-            raise SystemExit(f"model run of {name} failed, see {log}")
+        start = time.time()
+        returncode = 0
+        if not args.reuse:
+            dump_arg = f"+out_dump={dump}" if args.rtl else f"+model_dump={dump}"
+            command = [args.sim, f"+case={os.path.join(args.out, name + '.txt')}", dump_arg,
+                       f"+verilator+coverage+file+{os.path.join(args.out, name + '.dat')}"]
+            if args.rtl:
+                command += ["+verilator+rand+reset+2", "+verilator+error+limit+100"]
+            with open(log, "w") as out:
+                returncode = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode
+        with open(log) as out:
+            text = out.read()
+        passed = returncode == 0 and "\nPASS\n" in text and "Assertion failed" not in text
+        if args.rtl and passed:
+            with open(dump) as beats:
+                passed = beats.readline().split()[1:2] == ["seen"]
+        print(f"{name}: {'PASS' if passed else 'FAIL'} in {time.time() - start:.0f} s", flush=True)
+        if not passed:
+            raise SystemExit(f"{'RTL' if args.rtl else 'model'} run of {name} failed, see {log}")
         return dump
 
-    lines = ["mode   modulation  SNR dB  BER fixed   BER float64 CD  BER exact (first REs)"]
+    all_names = [entry[0] for entry in names] + ["acc_precoder"]
+    with ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
+        dumps = dict(zip(all_names, pool.map(run, all_names)))
+
+    source = "RTL" if args.rtl else "model"
+    lines = [f"outputs of the {source}, {args.res} REs per point",
+             f"mode   modulation  SNR dB  BER {source:5}   BER float64 CD  BER exact (first REs)"]
     failed = False
     curves = {}
     for name, mode, modulation, snr_db, job in names:
-        dump = run_model(name)
+        dump = dumps[name]
         fixed, floating, exact = detection_report(mode, modulation, job, dump,
                                                   os.path.join(args.out, name + ".npz"))
         curves.setdefault((mode, modulation), []).append((snr_db, fixed, floating))
@@ -241,9 +265,9 @@ def main():
         gap = fixed_at - float_at
         verdict = "pass" if gap <= GAP_LIMIT_DB else "FAIL"
         failed |= gap > GAP_LIMIT_DB
-        lines.append(f"{MODE_NAMES[mode]} {MOD_NAMES[modulation]}: BER {BER_TARGET} at {fixed_at:.2f} dB fixed, "
+        lines.append(f"{MODE_NAMES[mode]} {MOD_NAMES[modulation]}: BER {BER_TARGET} at {fixed_at:.2f} dB {source}, "
                      f"{float_at:.2f} dB float64, gap {gap:.2f} dB (limit {GAP_LIMIT_DB}) {verdict}")
-    dump = run_model("acc_precoder")
+    dump = dumps["acc_precoder"]
     mean_db, worst_db = precoder_report(down_job, dump)
     verdict = "pass" if mean_db <= PRECODER_LIMIT_DB else "FAIL"
     failed |= mean_db > PRECODER_LIMIT_DB

@@ -18,7 +18,8 @@ run_top_cases = dv/top/run_cases.sh $(TOP_SIM) $(TOP_CASES)/index.txt $(TOP_KNOW
 .PHONY: test-top perf-top perf top-sim top-cases top-perf-cases
 
 # Rebuilt only when a design or testbench source changes, because a build takes minutes
-TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/*.vlt dv/model/*.sv dv/top/*.sv dv/top/tb.f)
+TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/*.vlt rtl/macros/*.sv dv/model/*.sv dv/top/*.sv \
+  dv/top/tb.f dv/cover/*.sv dv/cover/*.f dv/cover/*.vlt)
 
 top-sim: $(TOP_SIM)
 
@@ -39,13 +40,21 @@ top-perf-cases:
 test-top: top-sim top-cases
 	@$(call run_top_cases,$(TOP_GROUPS))
 
-# Throughput and latency at U=8, K=3, B=64, MMSE, 14 symbols of 96 bundles, over bundle sizes
+# Throughput and latency at U=8, K=3, B=64, MMSE, 14 symbols of 96 bundles, over bundle sizes: one
+# slot with its channel preloaded, and three slots streamed back to back, taken over the middle slot
 perf-top: top-sim top-perf-cases
-	@$(call run_top_cases,perf)
+	@status=0; $(call run_top_cases,perf) || status=$$?; \
+	  $(PYTHON) dv/py/perf_slots.py $(TOP_DIR) $(TOP_KNOWN) --only "$(TOP_ONLY)" || status=1; \
+	  exit $$status
 
 perf: perf-top
 
 # Uncoded BER of the bit-exact model against float64 coordinate descent, and precoder error
-.PHONY: accuracy-top
+.PHONY: accuracy-top accuracy
 accuracy-top: top-sim
 	@$(PYTHON) dv/py/accuracy.py --out $(TOP_DIR)/accuracy --sim $(TOP_SIM)
+
+# The same from the design's own outputs, every beat checked against the model in the same run
+ACCURACY_JOBS ?= 2
+accuracy: top-sim
+	@$(PYTHON) dv/py/accuracy.py --rtl --jobs $(ACCURACY_JOBS) --out $(TOP_DIR)/accuracy_rtl --sim $(TOP_SIM)
