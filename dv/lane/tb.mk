@@ -11,10 +11,11 @@ test-lane:
 	@$(VERILATOR) $(SIM_FLAGS) $(WAIVERS) -f dv/lane/tb.f --Mdir $(LANE_DIR)/obj -o sim \
 	  > $(LANE_DIR)/build.log 2>&1 || { cat $(LANE_DIR)/build.log; exit 1; }
 	@echo "run lane"
-	@$(LANE_DIR)/obj/sim +list > $(LANE_DIR)/tests.txt
+	@$(LANE_DIR)/obj/sim +list +verilator+coverage+file+$(LANE_DIR)/list.dat > $(LANE_DIR)/tests.txt
 	@passed=0; failed=0; \
 	for test in $$(sed -n 's/^test //p' $(LANE_DIR)/tests.txt); do \
 	  if timeout $(SIM_TIMEOUT) $(LANE_DIR)/obj/sim +verilator+rand+reset+2 +test=$$test \
+	       +verilator+coverage+file+$(LANE_DIR)/$$test.dat \
 	       > $(LANE_DIR)/$$test.log 2>&1 \
 	     && grep -q "^lane $$test: PASS" $(LANE_DIR)/$$test.log; then \
 	    passed=$$((passed + 1)); echo "lane $$test: PASS"; \

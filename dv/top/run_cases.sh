@@ -6,8 +6,9 @@ export sim=$1 log_dir=$4 limit=$5
 index=$2 known_list=$3 groups=$6 only=${7:-}
 
 run_one() {
+  rm -f "$log_dir/$1.dat"
   timeout "$limit" "$sim" +verilator+rand+reset+2 +verilator+error+limit+100 +case="$2" \
-    > "$log_dir/$1.log" 2>&1
+    +verilator+coverage+file+"$log_dir/$1.dat" > "$log_dir/$1.log" 2>&1
   return 0
 }
 export -f run_one

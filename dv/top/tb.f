@@ -8,3 +8,4 @@ dv/top/ldg_axi_mem.sv
 dv/top/tb_ldg_top.sv
 --top tb_ldg_top
 --timescale 1ns/1ps
+-f dv/cover/top.f

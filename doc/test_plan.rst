@@ -1,0 +1,202 @@
+Test plan
+=========
+
+Every testbench is built once with Verilator line, branch and user
+coverage, and every simulation writes its own coverage file next to its log:
+one per unit-test build, one per lane test and one per top-level case.
+``make test`` runs them and ``make coverage`` merges the files of the unit
+tests and of the top-level cases of the ``ci`` group with
+``verilator_coverage``. It then checks three things, and fails if any is
+unmet or if a coverage file is missing or has a line it cannot read:
+
+* at least 90% of the line points and 90% of the branch points of ``rtl/``,
+  summed over all runs, builds and instances;
+* every exclusion is listed with its reason in ``dv/cover/exclusions.tsv``
+  and its line is still found;
+* every cover point of the table below was hit at least once, and no cover
+  point outside the table exists.
+
+The report, with every point that was not reached, is written to
+``coverage_report/coverage.txt`` in the build folder. A failed simulation
+stops without writing its file, and a failed test earns no coverage anyway,
+so a top-level case on the known-failing list is counted only when it
+passed. Every other case and unit test must have left its file.
+
+Cover points
+------------
+
+The cover points sit in modules under ``dv/cover/`` that are bound into the
+design, so the RTL carries none of them. ``ldg_cover_top`` is bound into
+``ldg_top`` and reads the top-level ports and the nets between the units.
+``ldg_cover_recip`` is bound into every ``ldg_recip`` and
+``ldg_cover_reorder`` into every ``ldg_reorder``, so the unit tests of the
+lane, the reciprocal unit, the reorder buffer and the dispatcher count
+towards them as well as the top-level cases.
+
+Job parameters are sampled once per job, in the cycle its slot is loaded.
+Record status and error codes are taken from the first write beat of each
+completion record (status in byte 5, code in byte 7) and from APB reads of
+ERROR_INFO, so an AXI4 write error, which has no record, is counted too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - cover point
+     - name
+     - expected from
+   * - MMSE job
+     - ``cg_job.mode.mmse``
+     - ``up_layers_1`` and most uplink cases
+   * - box job
+     - ``cg_job.mode.box``
+     - ``box_basic``
+   * - downlink job
+     - ``cg_job.mode.downlink``
+     - ``down_basic``
+   * - QPSK layer
+     - ``cg_modulation.modulation.qpsk``
+     - ``up_mod_qpsk``
+   * - 16-QAM layer
+     - ``cg_modulation.modulation.qam16``
+     - ``up_mod_16qam``
+   * - 64-QAM layer
+     - ``cg_modulation.modulation.qam64``
+     - ``up_mod_64qam``
+   * - 256-QAM layer
+     - ``cg_modulation.modulation.qam256``
+     - ``up_mod_256qam``
+   * - one layer
+     - ``cg_job.layers.one``
+     - ``up_layers_1``
+   * - sixteen layers
+     - ``cg_job.layers.sixteen``
+     - ``up_layers_16``, ``box_layers_16``, ``down_layers_16``
+   * - one iteration
+     - ``cg_job.iterations.one``
+     - ``up_iter_1``
+   * - eight iterations
+     - ``cg_job.iterations.eight``
+     - ``up_iter_8``
+   * - 16 antennas
+     - ``cg_job.antennas.ant16``
+     - ``up_ant_16``
+   * - 32 antennas
+     - ``cg_job.antennas.ant32``
+     - ``up_ant_32``
+   * - 64 antennas
+     - ``cg_job.antennas.ant64``
+     - ``up_ant_64``
+   * - bundle of one subcarrier
+     - ``cg_job.bundle_size.one``
+     - ``up_bundle_1``
+   * - bundle of 12 subcarriers
+     - ``cg_job.bundle_size.twelve``
+     - ``up_bundle_12``
+   * - a lane writes the layer table of a bundle with a zero column while
+       its job is in box mode
+     - ``ldg_cover_top.box_zero_column``
+     - ``box_zero_column``
+   * - reciprocal unit input that is an exact power of two (table entry 0)
+     - ``ldg_cover_recip.recip_power_of_two``
+     - ``up_recip_corners``, reciprocal unit test
+   * - reciprocal unit table read at the top entry (address 2,047)
+     - ``ldg_cover_recip.recip_top_entry``
+     - ``up_recip_corners``, reciprocal unit test
+   * - received beat with a full-scale sample (+32,767 or -32,768) whose
+       block exponent differs from that of the previous symbol of the job
+     - ``ldg_cover_top.full_scale_exponent_change``
+     - ``up_exponent_change``, ``up_full_scale``
+   * - CTRL.ABORT written while a lane issued a pass within the last 16
+       cycles, then a record with status 3 written
+     - ``ldg_cover_top.abort_with_contexts_in_flight``
+     - ``abort_mid_job``
+   * - every reorder-buffer entry admitted and not yet released
+     - ``ldg_cover_reorder.reorder_full``
+     - reorder unit test
+   * - record status 0, OK
+     - ``cg_status.status.ok``
+     - every case
+   * - record status 1, malformed descriptor
+     - ``cg_status.status.malformed``
+     - ``desc_malformed_each``
+   * - record status 2, AXI4 read error
+     - ``cg_status.status.axi_error``
+     - ``axi_read_error``
+   * - record status 3, aborted
+     - ``cg_status.status.aborted``
+     - ``abort_mid_job``
+   * - ``ERR_MODE``
+     - ``cg_error.code.mode``
+     - ``desc_malformed_each``
+   * - ``ERR_LAYERS``
+     - ``cg_error.code.layers``
+     - ``desc_malformed_each``
+   * - ``ERR_ITERATIONS``
+     - ``cg_error.code.iterations``
+     - ``desc_malformed_each``
+   * - ``ERR_ANTENNAS``
+     - ``cg_error.code.antennas``
+     - ``desc_malformed_each``
+   * - ``ERR_BUNDLE_SIZE``
+     - ``cg_error.code.bundle_size``
+     - ``desc_malformed_each``
+   * - ``ERR_SYMBOLS``
+     - ``cg_error.code.symbols``
+     - ``desc_malformed_each``
+   * - ``ERR_BUNDLE_RANGE``
+     - ``cg_error.code.bundle_range``
+     - ``desc_malformed_each``
+   * - ``ERR_REGULARIZER``
+     - ``cg_error.code.regularizer``
+     - ``desc_malformed_each``, ``desc_n0_zero``
+   * - ``ERR_OUTPUT``
+     - ``cg_error.code.output_format``
+     - ``desc_malformed_each``
+   * - ``ERR_AXI_READ``
+     - ``cg_error.code.axi_read``
+     - ``axi_read_error``
+   * - ``ERR_AXI_WRITE`` (ERROR_INFO only)
+     - ``cg_error.code.axi_write``
+     - ``axi_write_error``
+   * - LLR stream valid and not ready
+     - ``ldg_cover_top.llr_backpressure``
+     - every uplink case (random TREADY)
+   * - precoded stream valid and not ready
+     - ``ldg_cover_top.precoded_backpressure``
+     - every downlink case (random TREADY)
+   * - AXI4 AW valid and not ready
+     - ``ldg_cover_top.axi_aw_backpressure``
+     - every case (memory model ready 70% of cycles)
+   * - AXI4 W valid and not ready
+     - ``ldg_cover_top.axi_w_backpressure``
+     - every case
+   * - AXI4 AR valid and not ready
+     - ``ldg_cover_top.axi_ar_backpressure``
+     - every case
+   * - lanes run passes of both job slots within 16 cycles of each other
+       while the two jobs have different modes
+     - ``ldg_cover_top.mode_change_no_drain``
+     - ``mixed_up_down``, ``random_all_modes``
+   * - a column of a later job is written into a bundle after the earlier
+       job's last reader closed it, while the earlier job is still loaded
+     - ``ldg_cover_top.bundle_refilled_behind_readers``
+     - ``up_two_slots``, ``up_back_to_back``
+
+Exclusions
+----------
+
+An exclusion removes the points of one source line from the line and branch
+figures. Each row of ``dv/cover/exclusions.tsv`` gives the file, the line
+number, the text of the line and the reason. When the line has moved, the
+text is looked up in the rest of the file, and ``make coverage`` fails
+unless it is found exactly once. A row whose line is ``ifndef SYNTHESIS``
+removes every point inside the assertion blocks of the matching files,
+which never reach synthesis.
+
+Verilator 5.052 never counts a branch or case item whose statements end in
+``return``. Such points in functions (``antennas_of`` and ``ant_shift`` in
+``ldg_pkg``, and the saturating helpers of the lane and the demapper) always
+read zero even when the tests take them. They are not excluded, so they
+count against the figures. The same function written with a result variable
+and one return at its end is counted normally.

@@ -1,0 +1,3 @@
+dv/cover/ldg_cover_recip.sv
+dv/cover/ldg_cover_reorder.sv
+dv/cover/ldg_cover_top.sv
