@@ -1,0 +1,638 @@
+// Channel-buffer proof: no entry is overwritten while its job still reads it.
+// The channel buffer is the product's. The ingress, the dispatcher and the lanes are replaced by
+// their contracts, written as assumptions below. One job, one bundle and one row are chosen
+// freely, and only that entry's column (or layer-table row) carries a marker bit. Every fill of
+// that entry that reaches the lanes must carry the marker exactly when it belongs to that job.
+module ldg_formal_chan
+  import ldg_pkg::*;
+#(
+    localparam ldg_cfg_t CFG = LDG_CFG_FORMAL
+) (
+    input logic clk_i,
+
+    // Watched entry, taken in reset
+    input logic [$clog2(CFG.num_bundles)-1:0] watch_bundle_i,
+    input logic [ROW_W-1:0] watch_row_i,
+
+    // Job slots
+    input logic [NUM_SLOTS-1:0] job_load_i,
+    input logic [NUM_SLOTS-1:0] job_clear_i,
+    input logic [NUM_SLOTS-1:0] job_watch_i,
+    input job_t                 job_new_i  [NUM_SLOTS],
+
+    // Channel stream: a new bundle starts with these, its columns then follow in order
+    input logic                col_valid_i,
+    input logic [BUNDLE_W-1:0] col_bundle_i,
+    input logic [  SLOT_W-1:0] col_slot_i,
+
+    // Dispatcher
+    input fill_req_t     fill_req_i,
+    input logic          fill_req_valid_i,
+    input logic          written_ready_i,
+    input bundle_event_t close_i,
+    input logic          close_valid_i,
+
+    // Lanes
+    input bundle_event_t table_i      [CFG.num_lanes],
+    input logic          table_valid_i[CFG.num_lanes]
+);
+
+  localparam int unsigned NumLanes = CFG.num_lanes;
+  localparam int unsigned NB = CFG.num_bundles;
+  localparam int unsigned IdxW = $clog2(NB);
+  localparam int unsigned CountW = 4;
+  localparam sample_t Marker = 16'sh7fff;
+
+  // Reset in the first cycle
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    rst_n <= 1'b1;
+  end
+
+  // Watched entry
+  logic [ IdxW-1:0] watch_bundle;
+  logic [ROW_W-1:0] watch_row;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      watch_bundle <= watch_bundle_i;
+      watch_row <= watch_row_i;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) assume (32'(watch_row) <= TABLE_ROW);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+
+  job_slots_t job;
+  column_write_t col;
+  logic col_ready;
+  logic fill_req_ready;
+  fill_t fill;
+  table_write_t table_wr[NumLanes];
+  logic table_ready[NumLanes];
+  bundle_event_t written;
+  logic written_valid;
+  bundle_event_t ready_event;
+  logic ready_valid;
+  logic [15:0] zero_columns[NUM_SLOTS];
+  logic chan_idle;
+
+  ldg_chan_buf #(
+      .CFG(CFG)
+  ) u_chan_buf (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .job_i             (job),
+      .abort_i           ('0),
+      .abort_lanes_idle_i(1'b1),
+      .col_i             (col),
+      .col_valid_i       (col_valid_i),
+      .col_ready_o       (col_ready),
+      .fill_req_i        (fill_req_i),
+      .fill_req_valid_i  (fill_req_valid_i),
+      .fill_req_ready_o  (fill_req_ready),
+      .fill_o            (fill),
+      .table_wr_i        (table_wr),
+      .table_wr_valid_i  (table_valid_i),
+      .table_wr_ready_o  (table_ready),
+      .written_o         (written),
+      .written_valid_o   (written_valid),
+      .written_ready_i   (written_ready_i),
+      .ready_o           (ready_event),
+      .ready_valid_o     (ready_valid),
+      .close_i           (close_i),
+      .close_valid_i     (close_valid_i),
+      .zero_columns_o    (zero_columns),
+      .abort_idle_o      (chan_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Jobs and the watched job
+  // ---------------------------------------------------------------------------
+
+  logic watch_live_q;
+  logic watch_used_q;
+  logic [SLOT_W-1:0] watch_slot_q;
+  logic [NUM_SLOTS-1:0] job_clear;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      job <= '0;
+      watch_live_q <= 1'b0;
+      watch_used_q <= 1'b0;
+      watch_slot_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        if (!job[s].valid && job_load_i[s]) begin
+          job[s] <= job_new_i[s];
+          job[s].valid <= 1'b1;
+          if (job_watch_i[s] && !watch_used_q) begin
+            watch_live_q <= 1'b1;
+            watch_used_q <= 1'b1;
+            watch_slot_q <= SLOT_W'(s);
+          end
+        end else if (job_clear[s]) begin
+          job[s].valid <= 1'b0;
+          if (watch_slot_q == SLOT_W'(s)) watch_live_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      assume (job_new_i[s].layers >= 1 && job_new_i[s].layers <= 16);
+      assume (job_new_i[s].antennas inside {ANT_16, ANT_32, ANT_64});
+    end
+    // Only one job slot takes the watch in a cycle
+    assume (!(job_watch_i[0] && job_watch_i[1]));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ingress: the columns of one bundle at a time, 0 to U - 1, each bundle once per job
+  // ---------------------------------------------------------------------------
+
+  logic col_active_q;
+  logic [BUNDLE_W-1:0] col_bundle_q;
+  logic [SLOT_W-1:0] col_slot_q;
+  logic [LAYER_W-1:0] col_next_q;
+  logic [NUM_SLOTS-1:0][NB-1:0] col_done_q;
+  logic col_fire;
+  logic col_wait_q;
+  logic [BUNDLE_W-1:0] col_bundle_last_q;
+  logic [SLOT_W-1:0] col_slot_last_q;
+  logic col_marker;
+
+  assign col_fire = col_valid_i && col_ready;
+
+  always_comb begin
+    col = '0;
+    col.slot = col_active_q ? col_slot_q : col_slot_i;
+    col.bundle = col_active_q ? col_bundle_q : col_bundle_i;
+    col.column = col_active_q ? col_next_q : '0;
+    col.last_of_bundle = col.column == LAYER_W'(job[col.slot].layers - LAYER_CNT_W'(1));
+    col_marker = watch_live_q && col.slot == watch_slot_q &&
+        col.bundle[IdxW-1:0] == watch_bundle && ROW_W'(col.column) == watch_row;
+    // A marker of 0x7FFF stays nonzero under every normalization shift, and zero stays zero
+    col.data[1].i = col_marker ? Marker : '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    col_wait_q <= rst_n && col_valid_i && !col_ready;
+    col_bundle_last_q <= col_bundle_i;
+    col_slot_last_q <= col_slot_i;
+    if (!rst_n) begin
+      col_active_q <= 1'b0;
+      col_bundle_q <= '0;
+      col_slot_q   <= '0;
+      col_next_q   <= '0;
+      col_done_q   <= '0;
+    end else begin
+      if (col_fire) begin
+        col_active_q <= !col.last_of_bundle;
+        col_bundle_q <= col.bundle;
+        col_slot_q   <= col.slot;
+        col_next_q   <= col.column + LAYER_W'(1);
+        if (col.column == '0) col_done_q[col.slot][col.bundle[IdxW-1:0]] <= 1'b1;
+      end
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        if (job_clear[s]) col_done_q[s] <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (col_wait_q) begin
+      assume (col_valid_i);
+      assume (col_active_q || (col_bundle_i == col_bundle_last_q && col_slot_i == col_slot_last_q));
+    end
+    if (col_valid_i && !col_active_q) begin
+      assume (32'(col_bundle_i) < NB);
+      assume (job[col_slot_i].valid);
+      assume (!col_done_q[col_slot_i][col_bundle_i[IdxW-1:0]]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // What the dispatcher and the lanes have seen of each bundle
+  // ---------------------------------------------------------------------------
+
+  logic [NB-1:0] seen_written_q;  // written event taken, not yet closed
+  logic [NB-1:0] seen_ready_q;
+  logic [NB-1:0] seen_table_q;
+  logic [SLOT_W-1:0] seen_slot_q[NB];
+  logic [NUM_SLOTS-1:0][CountW-1:0] open_q;  // bundles started and not yet closed
+  logic [NUM_SLOTS-1:0][CountW-1:0] fills_q;  // fills accepted whose last row has not come
+  logic fill_fire;
+  logic [NumLanes-1:0] table_fire;
+
+  assign fill_fire = fill_req_valid_i && fill_req_ready;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) table_fire[l] = table_valid_i[l] && table_ready[l];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      seen_written_q <= '0;
+      seen_ready_q <= '0;
+      seen_table_q <= '0;
+      open_q <= '0;
+      fills_q <= '0;
+      for (int unsigned b = 0; b < NB; b++) seen_slot_q[b] <= '0;
+    end else begin
+      if (written_valid && written_ready_i) begin
+        seen_written_q[written.bundle[IdxW-1:0]] <= 1'b1;
+        seen_ready_q[written.bundle[IdxW-1:0]] <= 1'b0;
+        seen_table_q[written.bundle[IdxW-1:0]] <= 1'b0;
+        seen_slot_q[written.bundle[IdxW-1:0]] <= written.slot;
+      end
+      if (ready_valid) seen_ready_q[ready_event.bundle[IdxW-1:0]] <= 1'b1;
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (table_fire[l]) seen_table_q[table_i[l].bundle[IdxW-1:0]] <= 1'b1;
+      end
+      if (close_valid_i) seen_written_q[close_i.bundle[IdxW-1:0]] <= 1'b0;
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        open_q[s] <= open_q[s] + CountW'(col_fire && col.column == '0 && col.slot == SLOT_W'(s)) -
+            CountW'(close_valid_i && close_i.slot == SLOT_W'(s));
+        fills_q[s] <= fills_q[s] + CountW'(fill_fire && fill_req_i.slot == SLOT_W'(s)) -
+            CountW'(fill.valid && fill.last && fill.slot == SLOT_W'(s));
+      end
+    end
+  end
+
+  // A job leaves its slot once its channel stream is done, every bundle it wrote is closed and
+  // its fills have been sent
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      job_clear[s] = job[s].valid && job_clear_i[s] && open_q[s] == '0 && fills_q[s] == '0 &&
+          !(col_active_q && col_slot_q == SLOT_W'(s)) && !(col_valid_i && col.slot == SLOT_W'(s));
+    end
+  end
+
+  // Fill requests and closes follow the dispatcher's rules
+  fill_req_t fill_req_last_q;
+  logic fill_wait_q;
+
+  always_ff @(posedge clk_i) begin
+    fill_req_last_q <= fill_req_i;
+    fill_wait_q <= rst_n && fill_req_valid_i && !fill_req_ready;
+  end
+
+  always_comb begin
+    if (fill_wait_q) assume (fill_req_valid_i && fill_req_i == fill_req_last_q);
+    if (fill_req_valid_i) begin
+      assume (32'(fill_req_i.bundle) < NB);
+      assume (32'(fill_req_i.lane) < NumLanes);
+      assume (seen_written_q[fill_req_i.bundle[IdxW-1:0]]);
+      assume (seen_slot_q[fill_req_i.bundle[IdxW-1:0]] == fill_req_i.slot);
+      assume (!fill_req_i.with_table || seen_ready_q[fill_req_i.bundle[IdxW-1:0]]);
+    end
+    if (close_valid_i) begin
+      assume (32'(close_i.bundle) < NB);
+      assume (seen_written_q[close_i.bundle[IdxW-1:0]]);
+      assume (seen_ready_q[close_i.bundle[IdxW-1:0]]);
+      assume (seen_slot_q[close_i.bundle[IdxW-1:0]] == close_i.slot);
+      assume (!(fill_req_valid_i && fill_req_i.bundle == close_i.bundle));
+    end
+  end
+
+  // Layer-table write-backs: one per written bundle, held until taken
+  bundle_event_t table_last_q[NumLanes];
+  logic [NumLanes-1:0] table_wait_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      table_last_q[l] <= table_i[l];
+      table_wait_q[l] <= rst_n && table_valid_i[l] && !table_ready[l];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      table_wr[l] = '0;
+      table_wr[l].bundle = table_i[l].bundle;
+      table_wr[l].slot = table_i[l].slot;
+      if (watch_live_q && table_i[l].slot == watch_slot_q &&
+          table_i[l].bundle[IdxW-1:0] == watch_bundle && 32'(watch_row) == TABLE_ROW) begin
+        table_wr[l].table_row[0][47:32] = Marker;
+      end
+      if (table_wait_q[l]) assume (table_valid_i[l] && table_i[l] == table_last_q[l]);
+      if (table_valid_i[l]) begin
+        assume (32'(table_i[l].bundle) < NB);
+        assume (seen_written_q[table_i[l].bundle[IdxW-1:0]]);
+        assume (seen_slot_q[table_i[l].bundle[IdxW-1:0]] == table_i[l].slot);
+        assume (!seen_table_q[table_i[l].bundle[IdxW-1:0]]);
+      end
+    end
+    assume (!(table_valid_i[0] && table_valid_i[1] && table_i[0].bundle == table_i[1].bundle));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Every fill row carries exactly the data its own job wrote into that entry
+  // ---------------------------------------------------------------------------
+
+  logic fill_marker;
+  logic fill_expected;
+
+  logic fill_watched;
+
+  assign fill_marker = fill.data[1].i != '0;
+  assign fill_watched = fill.valid && fill.bundle[IdxW-1:0] == watch_bundle &&
+      fill.row == watch_row;
+  assign fill_expected = watch_live_q && fill.slot == watch_slot_q;
+
+  always_comb begin
+    if (rst_n && fill_watched) assert (fill_marker == fill_expected);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invariants that make the proof inductive. Each one is proved like the property.
+  // ---------------------------------------------------------------------------
+
+  localparam logic [1:0] StateFree = 2'd0;
+  localparam logic [1:0] StateFilling = 2'd1;
+  localparam logic [1:0] StateWritten = 2'd2;
+  localparam logic [1:0] StateReady = 2'd3;
+
+  logic [1:0] state[NB];
+  logic [SLOT_W-1:0] owner[NB];
+  logic [NB-1:0] closed;
+  logic [NB-1:0] queued;  // a written event of the bundle waits in the buffer's queue
+  logic [NB-1:0] in_use;  // written or ready for its slot
+  logic [NB-1:0][2:0] fills_of;
+  logic [NUM_SLOTS-1:0][CountW-1:0] fills_of_slot;
+  logic [NUM_SLOTS-1:0][CountW-1:0] open_of_slot;
+  logic [LAYER_CNT_W-1:0] watch_layers;
+  logic [LAYER_CNT_W-1:0] watch_done;  // columns of the watched bundle already written
+  logic watch_marker;
+  logic read_marker;
+  logic read_watched;
+  logic wcol_first;
+  logic [IdxW-1:0] wcol_bundle;
+
+  assign wcol_first  = u_chan_buf.wcol_q.column == '0;
+  assign wcol_bundle = u_chan_buf.wcol_q.bundle[IdxW-1:0];
+
+  logic [3:0] queue_live;  // entries of the written queue in use
+
+  always_comb begin
+    for (int unsigned e = 0; e < 4; e++) begin
+      logic [1:0] offset;
+      offset = 2'(e) - u_chan_buf.written_rd_q;
+      queue_live[e] = 3'(offset) < u_chan_buf.written_count_q;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      state[b]  = 2'(u_chan_buf.u_state.state_q[b]);
+      owner[b]  = u_chan_buf.u_state.slot_q[b];
+      closed[b] = u_chan_buf.u_state.closed_q[b];
+      in_use[b] = state[b] == StateWritten || state[b] == StateReady;
+      queued[b] = 1'b0;
+      for (int unsigned e = 0; e < 4; e++) begin
+        if (queue_live[e] && u_chan_buf.written_fifo_q[e].bundle == BUNDLE_W'(b)) begin
+          queued[b] = 1'b1;
+        end
+      end
+      fills_of[b] = 3'(u_chan_buf.next_valid_q && u_chan_buf.next_q.req.bundle == BUNDLE_W'(b)) +
+          3'(u_chan_buf.cur_valid_q && u_chan_buf.cur_q.req.bundle == BUNDLE_W'(b)) +
+          3'(u_chan_buf.read_valid_q && u_chan_buf.read_q.last &&
+             u_chan_buf.read_q.req.bundle == BUNDLE_W'(b));
+    end
+    for (int unsigned t = 0; t < NUM_SLOTS; t++) begin
+      fills_of_slot[t] =
+          CountW'(u_chan_buf.next_valid_q && u_chan_buf.next_q.req.slot == SLOT_W'(t)) +
+          CountW'(u_chan_buf.cur_valid_q && u_chan_buf.cur_q.req.slot == SLOT_W'(t)) +
+          CountW'(u_chan_buf.read_valid_q && u_chan_buf.read_q.last &&
+                  u_chan_buf.read_q.req.slot == SLOT_W'(t)) +
+          CountW'(u_chan_buf.fill_valid_q && u_chan_buf.fill_last_q &&
+                  u_chan_buf.fill_slot_q == SLOT_W'(t));
+      open_of_slot[t] = CountW'(u_chan_buf.wcol_valid_q && wcol_first &&
+                                u_chan_buf.wcol_q.slot == SLOT_W'(t));
+      for (int unsigned b = 0; b < NB; b++) begin
+        open_of_slot[t] += CountW'(state[b] != StateFree && owner[b] == SLOT_W'(t) && !closed[b]);
+      end
+    end
+  end
+
+  // What the watched entry holds: the marker exactly when its bundle's job is the watched one
+  assign watch_marker = u_chan_buf.u_ram.word_q[47:32] != '0;
+  assign watch_layers = job[owner[watch_bundle]].layers;
+
+  always_comb begin
+    watch_done = '0;
+    if (u_chan_buf.finish_q && u_chan_buf.finish_bundle_q[IdxW-1:0] == watch_bundle) begin
+      watch_done = watch_layers;
+    end else if (u_chan_buf.wcol_valid_q && wcol_bundle == watch_bundle && !wcol_first) begin
+      watch_done = LAYER_CNT_W'(u_chan_buf.wcol_q.column);
+    end else if (col_active_q && col_bundle_q[IdxW-1:0] == watch_bundle) begin
+      watch_done = LAYER_CNT_W'(col_next_q);
+    end
+  end
+
+  assign read_watched = u_chan_buf.read_valid_q &&
+      u_chan_buf.read_q.req.bundle[IdxW-1:0] == watch_bundle &&
+      (u_chan_buf.read_q.table_row ? 32'(watch_row) == TABLE_ROW :
+       ROW_W'(u_chan_buf.read_q.column) == watch_row);
+  assign read_marker = u_chan_buf.u_ram.rdata_o[47:32] != '0;
+
+  always_comb begin
+    if (rst_n) begin
+      // Jobs and the watch
+      for (int unsigned t = 0; t < NUM_SLOTS; t++) begin
+        if (job[t].valid) assert (job[t].layers >= 1 && job[t].layers <= 16);
+      end
+      if (watch_live_q) assert (watch_used_q && job[watch_slot_q].valid);
+      assert (32'(watch_row) <= TABLE_ROW);
+
+      // Bundle states against what the dispatcher has seen
+      for (int unsigned b = 0; b < NB; b++) begin
+        assert (32'(u_chan_buf.u_state.pending_q[b]) == 32'(fills_of[b]));
+        if (fills_of[b] != '0) assert (in_use[b]);
+        if (seen_written_q[b]) begin
+          assert (in_use[b] && owner[b] == seen_slot_q[b] && !closed[b] && !queued[b]);
+        end
+        if (closed[b]) assert (state[b] == StateReady && !seen_written_q[b]);
+        if (state[b] == StateReady) assert (seen_written_q[b] || closed[b]);
+        if (state[b] == StateWritten) assert (seen_written_q[b] != queued[b]);
+        if (queued[b]) assert (state[b] == StateWritten);
+        if (in_use[b]) assert (job[owner[b]].valid);
+        if (state[b] == StateFilling) begin
+          assert (job[owner[b]].valid);
+          assert ((col_active_q && col_bundle_q[IdxW-1:0] == IdxW'(b) && col_slot_q == owner[b]) ||
+                  (u_chan_buf.wcol_valid_q && wcol_bundle == IdxW'(b) && !wcol_first &&
+                   u_chan_buf.wcol_q.last_of_bundle && u_chan_buf.wcol_q.slot == owner[b]) ||
+                  (u_chan_buf.finish_q && u_chan_buf.finish_bundle_q[IdxW-1:0] == IdxW'(b) &&
+                   u_chan_buf.finish_slot_q == owner[b]));
+        end
+        if (seen_written_q[b] && seen_table_q[b] &&
+            !(u_chan_buf.tw_valid_q && u_chan_buf.tw_q.bundle == BUNDLE_W'(b))) begin
+          assert (state[b] == StateReady);
+        end
+        if (seen_ready_q[b] && seen_written_q[b])
+          assert (state[b] == StateReady && seen_table_q[b]);
+        if (seen_written_q[b] && !seen_table_q[b]) assert (state[b] == StateWritten);
+      end
+      for (int unsigned e = 0; e < 4; e++) begin
+        if (queue_live[e]) begin
+          assert (32'(u_chan_buf.written_fifo_q[e].bundle) < NB);
+          assert (owner[u_chan_buf.written_fifo_q[e].bundle[IdxW-1:0]] ==
+                  u_chan_buf.written_fifo_q[e].slot);
+        end
+        for (int unsigned f = 0; f < 4; f++) begin
+          if (e < f && queue_live[e] && queue_live[f]) begin
+            assert (u_chan_buf.written_fifo_q[e].bundle != u_chan_buf.written_fifo_q[f].bundle);
+          end
+        end
+      end
+      assert (u_chan_buf.written_count_q <= 3'd4);
+      assert (u_chan_buf.written_wr_q - u_chan_buf.written_rd_q == 2'(u_chan_buf.written_count_q));
+      if (u_chan_buf.finish_q) begin
+        assert (32'(u_chan_buf.finish_bundle_q) < NB);
+        assert (state[u_chan_buf.finish_bundle_q[IdxW-1:0]] == StateFilling);
+        assert (!queued[u_chan_buf.finish_bundle_q[IdxW-1:0]]);
+      end
+
+      // Table write-back in the buffer
+      if (u_chan_buf.tw_valid_q) begin
+        assert (32'(u_chan_buf.tw_q.bundle) < NB);
+        assert (seen_written_q[u_chan_buf.tw_q.bundle[IdxW-1:0]] &&
+                seen_table_q[u_chan_buf.tw_q.bundle[IdxW-1:0]] &&
+                !seen_ready_q[u_chan_buf.tw_q.bundle[IdxW-1:0]]);
+        assert (state[u_chan_buf.tw_q.bundle[IdxW-1:0]] == StateWritten);
+        assert (owner[u_chan_buf.tw_q.bundle[IdxW-1:0]] == u_chan_buf.tw_q.slot);
+      end
+      if (u_chan_buf.ready_valid_q) begin
+        assert (32'(u_chan_buf.ready_o.bundle) < NB);
+        assert (!seen_ready_q[u_chan_buf.ready_o.bundle[IdxW-1:0]]);
+        assert (seen_written_q[u_chan_buf.ready_o.bundle[IdxW-1:0]]);
+        assert (seen_slot_q[u_chan_buf.ready_o.bundle[IdxW-1:0]] == u_chan_buf.ready_o.slot);
+      end
+
+      // Fills in the buffer
+      if (u_chan_buf.next_valid_q) begin
+        assert (u_chan_buf.cur_valid_q);
+        assert (32'(u_chan_buf.next_q.req.bundle) < NB);
+        assert (owner[u_chan_buf.next_q.req.bundle[IdxW-1:0]] == u_chan_buf.next_q.req.slot);
+        assert (32'(u_chan_buf.next_q.base) == 32'(u_chan_buf.next_q.req.bundle) * CFG.bundle_rows);
+        assert (u_chan_buf.next_q.last_column ==
+                LAYER_W'(job[u_chan_buf.next_q.req.slot].layers - LAYER_CNT_W'(1)));
+        if (u_chan_buf.next_q.req.with_table) begin
+          assert (state[u_chan_buf.next_q.req.bundle[IdxW-1:0]] == StateReady);
+        end
+      end
+      if (u_chan_buf.cur_valid_q) begin
+        assert (32'(u_chan_buf.cur_q.req.bundle) < NB);
+        assert (owner[u_chan_buf.cur_q.req.bundle[IdxW-1:0]] == u_chan_buf.cur_q.req.slot);
+        assert (32'(u_chan_buf.cur_q.base) == 32'(u_chan_buf.cur_q.req.bundle) * CFG.bundle_rows);
+        assert (u_chan_buf.cur_q.last_column ==
+                LAYER_W'(job[u_chan_buf.cur_q.req.slot].layers - LAYER_CNT_W'(1)));
+        assert (u_chan_buf.cur_column_q <= u_chan_buf.cur_q.last_column);
+        if (u_chan_buf.cur_table_q) begin
+          assert (u_chan_buf.cur_q.req.with_table);
+          assert (u_chan_buf.cur_column_q == u_chan_buf.cur_q.last_column);
+        end
+        if (u_chan_buf.cur_q.req.with_table) begin
+          assert (state[u_chan_buf.cur_q.req.bundle[IdxW-1:0]] == StateReady);
+        end
+      end
+      if (u_chan_buf.read_valid_q) begin
+        assert (32'(u_chan_buf.read_q.req.bundle) < NB);
+        assert (job[u_chan_buf.read_q.req.slot].valid);
+        assert (in_use[u_chan_buf.read_q.req.bundle[IdxW-1:0]]);
+        assert (owner[u_chan_buf.read_q.req.bundle[IdxW-1:0]] == u_chan_buf.read_q.req.slot);
+        assert (u_chan_buf.read_q.table_row ||
+                32'(u_chan_buf.read_q.column) < 32'(job[u_chan_buf.read_q.req.slot].layers));
+        if (u_chan_buf.read_q.table_row) begin
+          assert (state[u_chan_buf.read_q.req.bundle[IdxW-1:0]] == StateReady);
+        end
+        if (read_watched) begin
+          assert (read_marker == (watch_live_q && u_chan_buf.read_q.req.slot == watch_slot_q));
+        end
+      end
+      if (u_chan_buf.fill_valid_q) assert (job[u_chan_buf.fill_slot_q].valid);
+      for (int unsigned t = 0; t < NUM_SLOTS; t++) begin
+        assert (fills_q[t] == fills_of_slot[t]);
+        assert (open_q[t] == open_of_slot[t]);
+      end
+
+      // Column writer against the channel stream
+      if (u_chan_buf.wcol_valid_q) begin
+        assert (32'(u_chan_buf.wcol_q.bundle) < NB);
+        assert (job[u_chan_buf.wcol_q.slot].valid);
+        assert (32'(u_chan_buf.wcol_q.column) < 32'(job[u_chan_buf.wcol_q.slot].layers));
+        assert (u_chan_buf.wcol_q.last_of_bundle == (u_chan_buf.wcol_q.column ==
+                LAYER_W'(job[u_chan_buf.wcol_q.slot].layers - LAYER_CNT_W'(1))));
+        if (!wcol_first) begin
+          assert (state[wcol_bundle] == StateFilling);
+          assert (owner[wcol_bundle] == u_chan_buf.wcol_q.slot);
+        end
+      end
+      if (col_active_q) begin
+        assert (32'(col_bundle_q) < NB);
+        assert (job[col_slot_q].valid);
+        assert (col_next_q != '0 && 32'(col_next_q) < 32'(job[col_slot_q].layers));
+        if (u_chan_buf.wcol_valid_q) begin
+          assert (u_chan_buf.wcol_q.bundle == col_bundle_q);
+          assert (u_chan_buf.wcol_q.slot == col_slot_q);
+          assert (u_chan_buf.wcol_q.column + LAYER_W'(1) == col_next_q);
+        end else begin
+          assert (state[col_bundle_q[IdxW-1:0]] == StateFilling &&
+                  owner[col_bundle_q[IdxW-1:0]] == col_slot_q);
+        end
+      end else if (u_chan_buf.wcol_valid_q) begin
+        assert (u_chan_buf.wcol_q.last_of_bundle);
+      end
+
+      // The watched entry and the column data on its way to it
+      if (u_chan_buf.wcol_valid_q) begin
+        assert ((u_chan_buf.wcol_q.data[1].i != '0) == (watch_live_q &&
+                u_chan_buf.wcol_q.slot == watch_slot_q && wcol_bundle == watch_bundle &&
+                ROW_W'(u_chan_buf.wcol_q.column) == watch_row));
+      end
+      if (u_chan_buf.tw_valid_q) begin
+        assert ((u_chan_buf.tw_q.table_row[0][47:32] != '0) == (watch_live_q &&
+                u_chan_buf.tw_q.slot == watch_slot_q &&
+                u_chan_buf.tw_q.bundle[IdxW-1:0] == watch_bundle && 32'(watch_row) == TABLE_ROW));
+      end
+      if (in_use[watch_bundle] && 32'(watch_row) < 32'(watch_layers)) begin
+        assert (watch_marker == (watch_live_q && owner[watch_bundle] == watch_slot_q));
+      end
+      if (state[watch_bundle] == StateReady && 32'(watch_row) == TABLE_ROW) begin
+        assert (watch_marker == (watch_live_q && owner[watch_bundle] == watch_slot_q));
+      end
+      if (state[watch_bundle] == StateFilling && 32'(watch_row) < 32'(watch_done)) begin
+        assert (watch_marker == (watch_live_q && owner[watch_bundle] == watch_slot_q));
+      end
+    end
+  end
+
+  // The watched job reads its entry, and a later job reads the same entry again
+  logic watch_read_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) watch_read_q <= 1'b0;
+    else if (fill_watched && fill_expected) watch_read_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (fill_watched && fill_expected);
+      cover (fill_watched && !fill_expected && watch_read_q);
+    end
+  end
+
+  // The buffer's array keeps only the watched row
+  logic [31:0] watch_addr;
+
+  assign watch_addr = 32'(watch_bundle) * CFG.bundle_rows + 32'(watch_row);
+
+endmodule

@@ -1,0 +1,105 @@
+// Lane with its data path cut to one marker bit per RE, for the ordering proof.
+// The pass tags, the rx queue and the result path are the lane's own modules. The residual and
+// the z/v store are replaced by one marker bit per context, taken from the rx queue head by the
+// first pass and read back by the emitting pass, which is how the real lane keys RE data.
+module ldg_formal_lane
+  import ldg_pkg::*;
+#(
+    parameter ldg_cfg_t CFG = LDG_CFG_FORMAL
+) (
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  job_slots_t job_i,
+    input  pass_t      pass_i,
+    input  logic       rx_push_i,
+    input  column_t    rx_data_i,
+    output logic       result_valid_o,
+    input  logic       result_ready_i,
+    output result_t    result_o
+);
+
+  localparam int unsigned StageOperand = 1;
+  localparam int unsigned StageDelta = 12;
+
+  // Pass tags
+  pass_t [StageDelta:0] tag;
+
+  ldg_lane_tags #(
+      .CFG   (CFG),
+      .STAGES(StageDelta)
+  ) u_tags (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .pass_i (pass_i),
+      .stage_o(tag)
+  );
+
+  // Rx queue, popped by the first pass
+  column_t rx_head;
+  logic rx_empty;
+
+  ldg_lane_rx_queue #(
+      .CFG(CFG)
+  ) u_rx_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (rx_push_i),
+      .push_data_i(rx_data_i),
+      .pop_i      (tag[0].kind inside {PASS_ITER, PASS_NONE} && tag[0].first),
+      .head_o     (rx_head),
+      .empty_o    (rx_empty)
+  );
+
+  // Marker per context in place of the residual and the z/v store
+  logic [NUM_CTX-1:0] marker_q;
+
+  always_ff @(posedge clk_i) begin
+    if (tag[StageOperand].kind == PASS_ITER && tag[StageOperand].first) begin
+      marker_q[tag[StageOperand].ctx] <= rx_head[0].i[0];
+    end
+  end
+
+  layer_vec_t z_row;
+  res_vec_t   vector;
+
+  always_comb begin
+    z_row = '0;
+    vector = '0;
+    z_row[0].i[0] = marker_q[tag[StageDelta].ctx];
+    vector[0].i[0] = marker_q[tag[StageDelta].ctx];
+  end
+
+  logic result_empty;
+  logic result_drop;
+
+  ldg_lane_result #(
+      .CFG(CFG)
+  ) u_result (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_i          (job_i),
+      .abort_slots_i  ('0),
+      .empty_o        (result_empty),
+      .drop_o         (result_drop),
+      .table_i        ('0),
+      .start_kind_i   (tag[0].kind),
+      .start_emit_i   (tag[0].emit),
+      .start_slot_i   (tag[0].slot),
+      .start_quarter_i(tag[0].quarter),
+      .kind_i         (tag[StageDelta].kind),
+      .emit_i         (tag[StageDelta].emit),
+      .ctx_i          (tag[StageDelta].ctx),
+      .slot_i         (tag[StageDelta].slot),
+      .seq_i          (tag[StageDelta].seq),
+      .z_row_i        (z_row),
+      .vector_i       (vector),
+      .isqrt_valid_i  (1'b0),
+      .isqrt_zero_i   (1'b0),
+      .isqrt_mant_i   ('0),
+      .isqrt_exp_i    ('0),
+      .result_valid_o (result_valid_o),
+      .result_ready_i (result_ready_i),
+      .result_o       (result_o)
+  );
+
+endmodule
