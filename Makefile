@@ -19,8 +19,11 @@ TABLES := rtl/ldg_recip_tables.sv
 LINT_TOPS ?= $(if $(wildcard rtl/ldg_top.sv),ldg_top,$(shell $(SLANG) -f $(DESIGN_F) 2>/dev/null | \
   awk '/^Top level design units:/ {on = 1; next} on && NF == 1 {print $$1} on && NF != 1 {exit}'))
 
-SIM_FLAGS := --binary --timing --assert -O2 --build-jobs 2 \
-             --x-assign unique --x-initial unique
+# Line, branch and cover-point counting; the mutant runs leave it out
+SIM_COVERAGE ?= --coverage-line --coverage-user dv/cover/coverage.vlt
+BUILD_JOBS ?= 2
+SIM_FLAGS := --binary --timing --assert -O2 --build-jobs $(BUILD_JOBS) \
+             --x-assign unique --x-initial unique $(SIM_COVERAGE)
 SLANG_FLAGS := --color-diagnostics=false -Wextra -Wunassigned-variable -Werror
 
 # Each testbench folder adds its target to TESTS and its file list to LINT_BUILDS
@@ -36,8 +39,9 @@ define run_tb
 	@$(VERILATOR) $(SIM_FLAGS) $(WAIVERS) -f $(2) --Mdir $(BUILD_DIR)/$(1)/obj -o sim \
 	  > $(BUILD_DIR)/$(1)/build.log 2>&1 || { cat $(BUILD_DIR)/$(1)/build.log; exit 1; }
 	@echo "run $(1)"
+	@rm -f $(BUILD_DIR)/$(1)/coverage.dat
 	@timeout $(SIM_TIMEOUT) $(BUILD_DIR)/$(1)/obj/sim +verilator+rand+reset+2 \
-	  2>&1 | tee $(BUILD_DIR)/$(1)/sim.log
+	  +verilator+coverage+file+$(BUILD_DIR)/$(1)/coverage.dat 2>&1 | tee $(BUILD_DIR)/$(1)/sim.log
 	@grep -qx PASS $(BUILD_DIR)/$(1)/sim.log
 endef
 
@@ -85,14 +89,16 @@ test:
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
-# read_slang ties undriven bits to x through a $$buf cell, which check does not report
+# read_slang ties undriven bits to x through a $$buf cell, which check does not report.
+# The macros are black boxes, as in synthesis.
 elab:
 	@test -n "$(LINT_TOPS)" || { echo "no top module found in $(DESIGN_F)"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/elab
 	@for top in $(LINT_TOPS); do \
 	  echo "elab $$top"; \
 	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$$top.log -p "read_slang -D SYNTHESIS -f $(DESIGN_F) \
-	    --top $$top; script syn/elab.ys; tee -q -o $(BUILD_DIR)/elab/$$top.buf dump t:\$$buf"; \
+	    --top $$top $(addprefix --blackboxed-module ,$(MACRO_NAMES)); script syn/elab.ys; \
+	    tee -q -o $(BUILD_DIR)/elab/$$top.buf dump t:\$$buf"; \
 	  if grep -A1 -E "connect .A [0-9]+'x+$$" $(BUILD_DIR)/elab/$$top.buf; then \
 	    echo "elab $$top: undriven bits"; exit 1; \
 	  fi; \
@@ -100,6 +106,29 @@ elab:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# What CI runs: lint, then the tests, elaboration, proofs and mutants side by side, each into its
+# own log, then coverage over the tests' files. The top-level testbench is built once, by test.
+CI_TARGETS := test elab formal mutants
+.PHONY: ci
+ci: lint
+	@mkdir -p $(BUILD_DIR)/ci
+	@for target in $(CI_TARGETS); do \
+	  $(MAKE) --no-print-directory $$target > $(BUILD_DIR)/ci/$$target.log 2>&1 & \
+	  echo $$! > $(BUILD_DIR)/ci/$$target.pid; \
+	done; \
+	passed=0; failed=0; failures=""; \
+	for target in $(CI_TARGETS); do \
+	  if wait $$(cat $(BUILD_DIR)/ci/$$target.pid); then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); failures="$$failures $$target"; fi; \
+	done; \
+	for target in $(CI_TARGETS); do echo "== $$target"; cat $(BUILD_DIR)/ci/$$target.log; done; \
+	echo "== coverage"; \
+	if case " $$failures " in *" test "*) false;; esac && $(MAKE) --no-print-directory coverage; then \
+	  passed=$$((passed + 1)); else failed=$$((failed + 1)); failures="$$failures coverage"; fi; \
+	if [ -n "$$failures" ]; then echo "failed:$$failures"; fi; \
+	echo "ci: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
 # One lane (or a lane unit) through the stock flow's synthesis, timed at the slow corner before
 # placement: make synth-lane [SYNTH_TOP=ldg_lane_dot] [LANE_ANTENNAS=16]

@@ -122,7 +122,7 @@ def run_test(copy, test, limit):
     """Run one make target in a copy: returns (status, seconds)."""
     env = {key: value for key, value in os.environ.items()
            if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    command = ["make", "-C", str(copy), "--no-print-directory", "BUILD_DIR=build",
+    command = ["make", "-C", str(copy), "--no-print-directory", "BUILD_DIR=build", "SIM_COVERAGE=",
                f"SIM_TIMEOUT={int(limit) + 60}", test]
     start = time.monotonic()
     with open(copy / "run.log", "w") as log:

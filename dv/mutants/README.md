@@ -82,7 +82,7 @@ A survivor gets a new or stronger test, or a proof with eqy or mcy that the faul
 `scripts/mutants_equiv.py` proves one mutant with eqy. The gold design is the mutant's module (the file's stem) elaborated by `read_slang` from the design file list `rtl/ldg.f` at its default configuration, with assertions left out (`SYNTHESIS` defined). The gate design is the same with the one line changed. The RAM wrappers are kept as black boxes, so their port signals are compared instead of the arrays behind them. The script passes only when eqy reports PASS, and it stops eqy after ten minutes.
 
 ```
-scripts/mutants_equiv.py m024                          # work folder build/mutants-equiv/m024
+scripts/mutants_equiv.py m006                          # work folder build/mutants-equiv/m006
 scripts/mutants_equiv.py m006 --out build/equiv --timeout 900
 ```
 
@@ -90,11 +90,15 @@ A proven mutant gets a row in `equivalent.tsv` with its id, the method and the c
 
 A unit's share of the table joins CI (its `ci` column becomes `yes`) in the same change in which its own tests first pass.
 
-## Units not in CI
+## Index one past the end
 
-The ingress (m016 to m021) and the job engine (m012 to m015) pass their own tests, but their rows do
-not run in CI yet. Each has one survivor, m018 and m012, in which a `for` loop over a fixed-size vector
-runs one step past its end. Both are believed equivalent because the extra step reads and writes past
-the vector and changes nothing, but `scripts/mutants_equiv.py` stopped after 600 s on both modules
-without a result, and the two waivers are taken by m006 and m025. Their other rows were killed in the
-last full run.
+Every unit's share now runs in CI. Two rows, m012 (job engine) and m018 (ingress), move the bound
+of a `for` loop over a fixed-size vector one step past its end. Both are killed by the unit tests
+(m012 by the engine test that uses every tag value, m018 by the ingress's end-of-abort assertion),
+but the kills rest on what Verilator does with the extra step: it reads a fixed random value past
+the vector and, in m018, writes bit 0 of the vector. The language standard returns X for such a
+read and ignores such a write, and Yosys does the same, so under the standard both mutants may be
+equivalent. `scripts/mutants_equiv.py` stopped after 600 s on both modules without a result.
+
+m024 left the table when its line in `ldg_lane_resid` was rewritten for the shared complex
+multiplier, and m033 was drawn in its place.
