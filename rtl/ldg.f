@@ -35,6 +35,7 @@ rtl/ldg_formatter_fifo.sv
 rtl/ldg_formatter_pack.sv
 rtl/ldg_formatter.sv
 rtl/ldg_slot_counter.sv
+rtl/ldg_re_sat_count.sv
 rtl/ldg_demap_layer.sv
 rtl/ldg_demap.sv
 rtl/ldg_precode_out.sv

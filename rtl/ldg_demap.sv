@@ -144,10 +144,6 @@ module ldg_demap
 
   // Output saturation count
   logic [6:0] half_sat;
-  logic sat_valid;
-  logic sat_first_valid_q;
-  logic [NUM_SLOTS-1:0][15:0] sat_count;
-  logic [NUM_SLOTS-1:0] sat_started_q;
 
   always_comb begin
     half_sat = '0;
@@ -156,46 +152,20 @@ module ldg_demap
     end
   end
 
-  ldg_slot_counter #(
-      .COUNT_W    (16),
+  ldg_re_sat_count #(
       .INCREMENT_W(7)
   ) u_sat_count (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (sat_valid),
-      .slot_i     (meta_q[Latency].slot),
-      .clear_i    (meta_q[Latency].first && !meta_q[Latency].half),
-      .increment_i(half_sat),
-      .count_o    (sat_count)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_i        (job_i),
+      .abort_slots_i(abort_slots_i),
+      .valid_i      (valid_q[Latency]),
+      .slot_i       (meta_q[Latency].slot),
+      .first_i      (meta_q[Latency].first),
+      .half_i       (meta_q[Latency].half),
+      .increment_i  (half_sat),
+      .count_o      (sat_count_o)
   );
-
-  // An RE is counted whole or not at all, so its second half follows the first half's choice
-  assign sat_valid = valid_q[Latency] && (meta_q[Latency].half ? sat_first_valid_q :
-      !abort_slots_i[meta_q[Latency].slot]);
-
-  // A count is shown once the job's first RE has restarted it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sat_first_valid_q <= 1'b0;
-      sat_started_q <= '0;
-    end else begin
-      sat_first_valid_q <= sat_valid;
-      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-        if (!job_i[s].valid) begin
-          sat_started_q[s] <= 1'b0;
-        end else if (sat_valid && meta_q[Latency].slot == SLOT_W'(s) && meta_q[Latency].first &&
-                     !meta_q[Latency].half) begin
-          sat_started_q[s] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      sat_count_o[s] = sat_started_q[s] ? sat_count[s] : '0;
-    end
-  end
 
   // SINR terms: rho in UQ16.16 times the reciprocal RE count, split into 16-bit products
   logic [HalfLayers-1:0][31:0] rho_fix_q;

@@ -173,10 +173,6 @@ module ldg_precode_out
 
   // Stage 5: output saturation count
   logic [6:0] half_sat;
-  logic sat_valid;
-  logic sat_first_valid_q;
-  logic [NUM_SLOTS-1:0][15:0] sat_count;
-  logic [NUM_SLOTS-1:0] sat_started_q;
 
   always_comb begin
     half_sat = '0;
@@ -185,45 +181,20 @@ module ldg_precode_out
     end
   end
 
-  ldg_slot_counter #(
-      .COUNT_W    (16),
+  ldg_re_sat_count #(
       .INCREMENT_W(7)
   ) u_sat_count (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (sat_valid),
-      .slot_i     (meta_q[Latency].slot),
-      .clear_i    (meta_q[Latency].first && !meta_q[Latency].half),
-      .increment_i(half_sat),
-      .count_o    (sat_count)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_i        (job_i),
+      .abort_slots_i(abort_slots_i),
+      .valid_i      (valid_q[Latency]),
+      .slot_i       (meta_q[Latency].slot),
+      .first_i      (meta_q[Latency].first),
+      .half_i       (meta_q[Latency].half),
+      .increment_i  (half_sat),
+      .count_o      (sat_count_o)
   );
-
-  // An RE is counted whole or not at all, so its second half follows the first half's choice
-  assign sat_valid = valid_q[Latency] && (meta_q[Latency].half ? sat_first_valid_q :
-      !abort_slots_i[meta_q[Latency].slot]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sat_first_valid_q <= 1'b0;
-      sat_started_q <= '0;
-    end else begin
-      sat_first_valid_q <= sat_valid;
-      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-        if (!job_i[s].valid) begin
-          sat_started_q[s] <= 1'b0;
-        end else if (sat_valid && meta_q[Latency].slot == SLOT_W'(s) && meta_q[Latency].first &&
-                     !meta_q[Latency].half) begin
-          sat_started_q[s] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      sat_count_o[s] = sat_started_q[s] ? sat_count[s] : '0;
-    end
-  end
 
 `ifndef SYNTHESIS
   // Assertions
