@@ -97,7 +97,16 @@ Units
 
 Every RAM sits behind ``ldg_ram_1p`` or ``ldg_ram_1r1w``. A read and a
 write of the same address of ``ldg_ram_1r1w`` in one cycle return the old
-word, and no caller relies on anything else.
+word, and no caller relies on anything else. Arrays of 4,096 bits or less
+are flip-flops. Larger ones are tiled in width and depth from the ASAP7
+platform's macros: ``ldg_ram_1p`` from fakeram7_256x256 (fakeram7_64x256 up
+to 64 words) and ``ldg_ram_1r1w`` from fakeregfile_32x46, 64x64 or 128x64,
+whichever fits the depth. A register remembers which row of macros was read
+and steers the read data. The same tiling is simulated, with models of the
+macros in ``rtl/macros/`` (simulation only), and a width and depth with no
+mapping stops elaboration. A read and a write of one word always land in
+one macro, which reads before it writes, so the old-word rule holds. The
+formatter queue relies on it when it is full.
 
 What passes between units
 -------------------------
@@ -933,7 +942,7 @@ Storage
      - kind
    * - column store, per lane
      - 32 x 2,048 bits
-     - ``ldg_ram_1r1w``
+     - ``ldg_ram_1r1w``, 45 fakeregfile_32x46
    * - column carried with the pass, per lane
      - 11 x 2,048 bits
      - registers
@@ -942,10 +951,10 @@ Storage
      - registers
    * - rx queue, per lane
      - 8 x 2,048 bits
-     - ``ldg_ram_1r1w``
+     - ``ldg_ram_1r1w``, 45 fakeregfile_32x46
    * - z/v store and symbol store, per lane
      - 2 x 16 x 512 bits
-     - ``ldg_ram_1r1w``
+     - ``ldg_ram_1r1w``, 2 x 12 fakeregfile_32x46
    * - layer tables, per lane
      - 32 x 128 bits
      - registers
@@ -958,19 +967,13 @@ Storage
    * - channel buffer
      - 288 x 17 x 2,048 bits (9.4 Mbit of columns and 0.6 Mbit of layer
        tables)
-     - ``ldg_ram_1p``
+     - ``ldg_ram_1p``, 160 fakeram7_256x256
    * - reorder buffer
      - 2 x 128 x 2,585 bits
-     - ``ldg_ram_1r1w``
+     - ``ldg_ram_1r1w``, 82 fakeregfile_128x64
    * - formatter queues
      - 32 LLR entries and 16 precoded entries
-     - ``ldg_ram_1r1w``
+     - ``ldg_ram_1r1w``, 46 fakeregfile_32x46
 
 Each lane has 512 real multipliers in its two vector units, plus a few in
 the coordinate update and the post-path.
-
-Not built yet
--------------
-
-* The ordering and ownership proofs at ``LDG_CFG_FORMAL`` (two lanes, four
-  contexts) are not written.

@@ -28,8 +28,10 @@ last column names only tests that exist in this repository.
        layer-table row. Fills copy columns and table. Visits are opened
        ahead of the stream, resident bundles are reused and a visit can be
        split over a second lane.
-     - ``make perf`` (case ``perf_bundle_12``), and the dispatcher unit test,
-       which checks exactly U preprocessing passes per bundle and job
+     - ``make perf`` (case ``perf_bundle_12``, and the three streamed slots
+       ``perf_slots_shared_12`` and ``perf_slots_disjoint_12``), and the
+       dispatcher unit test, which checks exactly U preprocessing passes per
+       bundle and job
    * - DR2
      - With saturated input, a visit's REs start and retire together, so an
        RE queued behind a full lane waits a whole RE lifetime. The worst
@@ -39,7 +41,8 @@ last column names only tests that exist in this repository.
      - Admission control: an RE's last beat is accepted only when a reorder
        credit is free and its lane will start it within 160 cycles. A result
        FIFO per lane and two reorder write ports. Latency budget 590 cycles.
-     - ``make perf`` (worst latency), and the dispatcher's assertion that no
+     - ``make perf`` (worst latency), top-level case
+       ``admission_double_retry``, and the dispatcher's assertion that no
        RE waits longer than the admission bound (plus one loop turn for each
        further result-FIFO retry on its lane, as the architecture's
        admission section explains), active in every top-level case
@@ -52,7 +55,8 @@ last column names only tests that exist in this repository.
        bundle sizes 1 to 12 is measured and published, and every size that
        misses 0.31 is listed as a known issue.
      - ``make perf`` bundle-size sweep (cases ``perf_bundle_1`` to
-       ``perf_bundle_12``)
+       ``perf_bundle_12``, and ``perf_slots_shared_1`` to
+       ``perf_slots_disjoint_12`` for three streamed slots)
    * - DR4
      - MMSE at B = 64 with one layer 10 dB stronger and N0 = 0.25: p_u
        rounds above 1, 1 - p_u is negative and every LLR of the layer has
@@ -132,7 +136,7 @@ last column names only tests that exist in this repository.
        the largest d_u of the bundle, and the output normalization removes
        the scale.
      - top-level case ``down_weak_layer`` (bit-exact against the model) and
-       the precoder accuracy run ``make accuracy-top``
+       the precoder accuracy run ``make accuracy``
    * - DR11
      - The start-of-job flag of job 5 is lost. The ingress drops all of job
        5, then drops job 6 because it is not the expected job, and every

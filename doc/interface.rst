@@ -510,9 +510,10 @@ The abort runs in this order:
    block finish this within ``ABORT_DRAIN_CYCLES`` (``ldg_pkg``, 256)
    cycles of the write. Only the output streams' backpressure and the AXI4
    memory can make the whole abort take longer.
-4. On each output stream, a beat already offered (TVALID high) when the
-   abort is written stays offered unchanged until it is accepted, as
-   AXI4-Stream requires, and it counts as having left. If a packet of an
+4. On each output stream, a beat already offered (TVALID high at the
+   clock edge that completes the APB write of ABORT) stays offered
+   unchanged until it is accepted, as AXI4-Stream requires, and it counts
+   as having left. If a packet of an
    aborted job is then still open (a beat without TLAST has left and the
    packet's TLAST has not), it is closed by one beat with TLAST set,
    TUSER.aborted set, TUSER.tag of the job, TUSER.sof clear, TUSER.symbols
@@ -525,8 +526,9 @@ The abort runs in this order:
    taken before the abort. output_saturations and sinr_mean (the sum of
    rho_u scaled by inv_re_count, as for a complete job) cover every RE
    counted in re_count and may also cover up to ``ABORT_OUTPUT_SLACK``
-   (``ldg_pkg``) further REs that were inside the output side when the
-   abort was written. Its cycles field is zero. CPL_PROD, JOBS_DONE
+   (``ldg_pkg``, 35) REs that follow them in RE order and were inside the
+   output side when the abort was written. An aborted job's closing beat
+   is accepted before the last beat of its record is written. Its cycles field is zero. CPL_PROD, JOBS_DONE
    and IRQ_STATUS.JOB_DONE advance for each record as usual.
 6. When every aborted job has its record, any pending record of a
    rejected descriptor has been written, no AXI4 burst is open and every
