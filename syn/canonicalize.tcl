@@ -19,3 +19,11 @@ foreach path [split [string trim [tee -q -s result.string select -list {t:$mem_v
     error "array $path of $bits bits is not mapped to macros"
   }
 }
+
+# Hierarchical synthesis weighs every module by its gate count, and a black-boxed unit has none,
+# so each is given a cost large enough that its instances are always kept
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach box $::env(SYNTH_BLACKBOXES) {
+    yosys setattr -mod -set gate_cost_equivalent 1000000 =$box
+  }
+}
