@@ -1,0 +1,58 @@
+# Routed build on ASAP7: the channel buffer (PNR_UNIT = chan_buf), or one lane or one of its
+# parts (PNR_UNIT = lane, PNR_LANE_TOP) at PNR_ANTENNAS antennas, at the size of LDG_CFG_PNR
+export PLATFORM = asap7
+
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+PNR_UNIT ?= chan_buf
+PNR_ANTENNAS ?= 4
+PNR_LANE_TOP ?= ldg_lane
+
+# LDG_CFG_PNR, with the lane's antenna count lowered
+ifeq ($(PNR_UNIT),chan_buf)
+export DESIGN_NAME = ldg_chan_buf
+export DESIGN_NICKNAME = ldg_chan_buf_32
+export VERILOG_TOP_PARAMS = CFG '{1,16,64,16,32,17,8,256,160,4}
+PNR_FILE_LIST := rtl/ldg.f
+else ifeq ($(PNR_UNIT),lane)
+export DESIGN_NAME = $(PNR_LANE_TOP)
+export DESIGN_NICKNAME = $(PNR_LANE_TOP)_$(PNR_ANTENNAS)
+export VERILOG_TOP_PARAMS = CFG '{1,16,$(PNR_ANTENNAS),16,32,17,8,256,160,4}
+PNR_FILE_LIST := rtl/lane.f
+else
+$(error PNR_UNIT must be chan_buf or lane)
+endif
+
+# The macro models are left out, so the macros are bound to their liberty views
+export VERILOG_FILES = $(addprefix $(PNR_ROOT)/,$(filter %.sv,$(shell cat $(PNR_ROOT)/$(PNR_FILE_LIST))))
+export SDC_FILE = $(PNR_ROOT)/syn/pnr/constraint.sdc
+
+PNR_MACROS := $(filter-out ldg_%,$(basename $(notdir $(shell cat $(PNR_ROOT)/rtl/macros.f))))
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export SYNTH_CANONICALIZE_TCL = $(PNR_ROOT)/syn/canonicalize.tcl
+# canonicalize.tcl checks the RAM arrays; this bound only admits the reciprocal table ROMs
+export SYNTH_MEMORY_MAX_BITS = 65536
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Repair hold a little past zero, so the routed parasitics keep it met
+export HOLD_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = 0
+
+# Unrouted nets and the slack of each corner, for syn/pnr/check.py
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/signoff.tcl
