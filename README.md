@@ -93,7 +93,7 @@ CI leaves the long runs to these targets, which are run by hand:
 | worst latency, last input beat to last LLR beat, preloaded / three slots shared / disjoint | <= 640 cycles | 538 / 538 / 538 cycles | `make perf` |
 | uncoded BER gap to float64 coordinate descent at 10^-2, 64 x 8 Rayleigh, 16- and 64-QAM, MMSE and box, from the LLR signs that left the RTL | <= 0.2 dB | 0.00 dB in all four cases (10,080 REs per point) | `make accuracy` |
 | precoded vectors from the RTL against the float64 precoder, same iteration count | <= -40 dB | -63.0 dB mean, -57.7 dB worst vector | `make accuracy` |
-| line and branch coverage of `rtl/` over the unit and top-level tests | >= 90% each | 97.2% lines, 98.1% branches, 44 of 44 cover points | `make coverage` |
+| line and branch coverage of `rtl/` over the unit and top-level tests | >= 90% each | 97.2% lines, 98.0% branches, 44 of 44 cover points | `make coverage` |
 | ordering and channel ownership at two lanes and four contexts | proved | both proved by induction (depths 2 and 8) | `make formal` |
 | planted faults | 30, at most two waived | 28 killed, 2 waived | `make mutants` |
 
@@ -153,7 +153,7 @@ channel buffer's and the coordinate update's netlists from X in Icarus:
 every control output is known after reset. The channel buffer's netlist
 for these checks was synthesized before its abort logic was added.
 
-`make ci` took 24 minutes on an 8-core machine.
+`make ci` took 24 and 27 minutes in two runs on an 8-core machine.
 
 ## Known issues
 
