@@ -1,3 +1,20 @@
+# The front end elaborates every instance of a generate loop as its own module, so the lane's
+# per-antenna complex multipliers would be mapped one by one. Instances in one loop share their
+# parameters, so each is bound to the loop's first module and the copies fall out of the
+# hierarchy.
+set loop_first [dict create]
+foreach module [split [string trim [tee -q -s result.string select -list-mod =ldg_cmul\$*]] "\n"] {
+  if {![regexp {^(.*)\.gen_antenna\[[0-9]+\](.*)$} $module -> head tail]} {
+    continue
+  }
+  set key "$head/$tail"
+  if {![dict exists $loop_first $key]} {
+    dict set loop_first $key $module
+  } else {
+    yosys chtype -map $module [dict get $loop_first $key]
+  }
+}
+
 # Arrays of at most four words are pipeline registers (the reorder buffer's two output words
 # are 5,178 bits), so we map them to flip-flops before the flow's memory size check.
 yosys proc
