@@ -87,7 +87,8 @@ Units
    * - output side
      - ``ldg_out``, ``ldg_demap``, ``ldg_demap_layer``,
        ``ldg_precode_out``, ``ldg_slot_counter``, ``ldg_formatter``,
-       ``ldg_formatter_pack``, ``ldg_formatter_fifo``, ``ldg_formatter_skid``
+       ``ldg_formatter_llr``, ``ldg_formatter_pre``, ``ldg_formatter_pack``,
+       ``ldg_formatter_fifo``, ``ldg_formatter_skid``
      - soft demapper or symbol output, precoder output, packing into beats,
        job done, output statistics
    * - shared

@@ -1,0 +1,431 @@
+// LLR and symbol stream of the output formatter. Demapper halves are joined into an RE, packed
+// towards byte 0 and queued as one entry per RE, which leaves as one or two 512-bit beats. The
+// queue returns credits to the router. REs of an aborted slot are dropped at the queue head and
+// in the output buffer, and an open packet of an aborted job is closed by an empty beat with
+// TUSER.aborted.
+module ldg_formatter_llr
+  import ldg_pkg::*;
+#(
+    parameter ldg_cfg_t CFG = LDG_CFG_DEFAULT,
+    parameter int unsigned DEPTH = 32
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // Only the layout fields and the tag are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  job_slots_t                  job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [NUM_SLOTS-1:0] abort_slots_i,
+    // Demapper halves
+    input  logic                        llr_valid_i,
+    input  logic        [   SLOT_W-1:0] llr_slot_i,
+    input  logic                        llr_half_i,
+    input  logic                        llr_last_half_i,
+    input  logic                        llr_first_i,
+    input  logic                        llr_last_symbol_i,
+    input  logic                        llr_last_job_i,
+    input  logic        [ NARROW_W-1:0] llr_data_i,
+    output logic                        llr_credit_o,
+    // Stream
+    output narrow_out_t                 llr_o,
+    input  logic                        llr_tready_i,
+    output logic        [          1:0] llr_re_gone_o,
+    // Job end
+    input  logic                        end_busy_i,
+    output logic                        llr_end_push_o,
+    output logic                        llr_out_valid_o,
+    output logic        [   SLOT_W-1:0] llr_out_slot_o,
+    output logic                        llr_out_re_first_o,
+    output logic                        llr_out_re_end_o,
+    output logic                        llr_out_job_end_o,
+    output logic                        llr_fire_o,
+    output logic                        llr_drop_o,
+    output logic                        llr_close_needed_o
+);
+
+  localparam int unsigned UnitW = 16;  // two LLR bytes, the smallest step of a layer
+  localparam int unsigned Units = 2 * NARROW_W / UnitW;
+  localparam int unsigned LayerUnits = Units / MAX_LAYERS;
+  localparam int unsigned ShiftW = $clog2(Units);
+  localparam int unsigned BeatBytes = NARROW_W / 8;
+  localparam int unsigned ByteCountW = $clog2(2 * BeatBytes + 1);
+
+  if (CFG.max_layers > MAX_LAYERS) begin : gen_layer_check
+    $error("ldg_formatter_llr: more layers than an RE entry holds");
+  end
+
+  // Per-slot layout: unit count of each layer and its distance from the fixed position
+  typedef struct packed {
+    logic [MAX_LAYERS-1:0][2:0] unit_count;
+    logic [MAX_LAYERS-1:0][ShiftW-1:0] gap;
+    logic [ShiftW:0] total;
+  } layout_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [TAG_W-1:0] tag;
+    logic symbols;
+    logic first;
+    logic last_symbol;
+    logic last_job;
+    logic [ByteCountW-1:0] bytes;
+  } llr_meta_t;
+
+  typedef struct packed {
+    llr_meta_t meta;
+    logic [2*NARROW_W-1:0] data;
+  } llr_entry_t;
+
+  typedef struct packed {
+    logic [NARROW_W-1:0] tdata;
+    logic [BeatBytes-1:0] tkeep;
+    out_user_t tuser;
+    logic tlast;
+    logic re_end;
+    logic re_first;
+    logic job_end;
+    logic [SLOT_W-1:0] slot;
+  } llr_beat_t;
+
+  // Units of one layer, and their sum within its block of four layers
+  typedef struct packed {
+    logic [MAX_LAYERS-1:0][2:0]   unit_count;
+    logic [MAX_LAYERS-1:0][3:0]   block_prefix;
+    logic [MAX_LAYERS/4-1:0][4:0] block_total;
+  } layout_part_t;
+
+  function automatic layout_part_t layout_part_of(logic [LAYER_CNT_W-1:0] layers, logic symbols,
+                                                  logic [MAX_LAYERS-1:0][1:0] modulation);
+    layout_part_t part;
+    logic [4:0] placed;
+    placed = '0;
+    for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
+      if (u % 4 == 0) begin
+        placed = '0;
+      end
+      if (LAYER_CNT_W'(u) >= layers) begin
+        part.unit_count[u] = 3'd0;
+      end else if (symbols) begin
+        part.unit_count[u] = 3'(LayerUnits);
+      end else begin
+        part.unit_count[u] = 3'(modulation[u]) + 3'd1;
+      end
+      part.block_prefix[u] = placed[3:0];
+      placed = placed + 5'(part.unit_count[u]);
+      part.block_total[u/4] = placed;
+    end
+    return part;
+  endfunction
+
+  function automatic layout_t layout_of(layout_part_t part);
+    layout_t layout;
+    logic [ShiftW:0] base;
+    base = '0;
+    for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
+      layout.unit_count[u] = part.unit_count[u];
+      layout.gap[u] = ShiftW'((ShiftW + 1)'(LayerUnits * u) - base -
+                              (ShiftW + 1)'(part.block_prefix[u]));
+      if (u % 4 == 3) begin
+        base = base + (ShiftW + 1)'(part.block_total[u/4]);
+      end
+    end
+    layout.total = base;
+    return layout;
+  endfunction
+
+  function automatic logic [BeatBytes-1:0] keep_of(logic [ByteCountW-1:0] bytes);
+    logic [BeatBytes-1:0] keep;
+    for (int unsigned k = 0; k < BeatBytes; k++) begin
+      keep[k] = ByteCountW'(k) < bytes;
+    end
+    return keep;
+  endfunction
+
+  // Layouts follow the job slots over two stages of short adder chains. They are stable
+  // long before the slot's first RE reaches the formatter.
+  layout_part_t layout_part_q[NUM_SLOTS];
+  layout_t layout_q[NUM_SLOTS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        layout_part_q[s] <= '0;
+        layout_q[s] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        layout_part_q[s] <= layout_part_of(
+            job_i[s].layers, job_i[s].out_symbols, job_i[s].modulation
+        );
+        layout_q[s] <= layout_of(layout_part_q[s]);
+      end
+    end
+  end
+
+  // Join halves
+  logic [NARROW_W-1:0] low_half_q;
+  logic [1:0][NARROW_W-1:0] joined;
+  logic [Units-1:0][UnitW-1:0] pack_unit;
+  logic [Units-1:0] pack_keep;
+  logic [Units-1:0][ShiftW-1:0] pack_shift;
+  logic pack_valid;
+  llr_meta_t pack_meta;
+  layout_t llr_layout;
+
+  always_ff @(posedge clk_i) begin
+    if (llr_valid_i && !llr_last_half_i) begin
+      low_half_q <= llr_data_i;
+    end
+  end
+
+  assign llr_layout = layout_q[llr_slot_i];
+  assign joined = llr_half_i ? {llr_data_i, low_half_q} : {{NARROW_W{1'b0}}, llr_data_i};
+  assign pack_valid = llr_valid_i && llr_last_half_i;
+  assign pack_meta = '{
+          slot: llr_slot_i,
+          tag: job_i[llr_slot_i].tag,
+          symbols: job_i[llr_slot_i].out_symbols,
+          first: llr_first_i,
+          last_symbol: llr_last_symbol_i,
+          last_job: llr_last_job_i,
+          bytes: {llr_layout.total, 1'b0}
+      };
+
+  always_comb begin
+    for (int unsigned p = 0; p < Units; p++) begin
+      pack_unit[p]  = joined[p/(Units/2)][(p%(Units/2))*UnitW+:UnitW];
+      pack_keep[p]  = 3'(p % LayerUnits) < llr_layout.unit_count[p/LayerUnits];
+      pack_shift[p] = llr_layout.gap[p/LayerUnits];
+    end
+  end
+
+  // Pack
+  logic packed_valid;
+  llr_meta_t packed_meta;
+  logic [Units-1:0][UnitW-1:0] packed_unit;
+
+  ldg_formatter_pack #(
+      .UNITS (Units),
+      .UNIT_W(UnitW),
+      .meta_t(llr_meta_t)
+  ) u_pack (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (pack_valid),
+      .in_meta_i  (pack_meta),
+      .in_unit_i  (pack_unit),
+      .in_keep_i  (pack_keep),
+      .in_shift_i (pack_shift),
+      .out_valid_o(packed_valid),
+      .out_meta_o (packed_meta),
+      .out_unit_o (packed_unit)
+  );
+
+  // RE queue
+  llr_entry_t llr_entry;
+  llr_entry_t llr_head;
+  logic llr_head_valid;
+  logic llr_pop;
+
+  assign llr_entry = '{meta: packed_meta, data: packed_unit};
+
+  ldg_formatter_fifo #(
+      .data_t(llr_entry_t),
+      .DEPTH (DEPTH)
+  ) u_llr_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (packed_valid),
+      .push_data_i (llr_entry),
+      .head_o      (llr_head),
+      .head_valid_o(llr_head_valid),
+      .pop_i       (llr_pop),
+      .credit_o    (llr_credit_o)
+  );
+
+  // Split an RE into beats
+  logic llr_beat_q;
+  logic llr_two_beats;
+  logic llr_re_end;
+  llr_beat_t llr_beat;
+  logic llr_push;
+  logic llr_skid_ready;
+  logic llr_head_aborted;
+
+  assign llr_two_beats = llr_head.meta.bytes > ByteCountW'(BeatBytes);
+  assign llr_re_end = !llr_two_beats || llr_beat_q;
+  assign llr_beat = '{
+          tdata: llr_beat_q ? llr_head.data[2*NARROW_W-1:NARROW_W] : llr_head.data[NARROW_W-1:0],
+          tkeep:
+          keep_of
+          (
+              llr_beat_q ? llr_head.meta.bytes - ByteCountW'(BeatBytes) : llr_head.meta.bytes
+          ),
+          tuser: '{
+              symbols: llr_head.meta.symbols,
+              aborted: 1'b0,
+              tag: llr_head.meta.tag,
+              sof: llr_head.meta.first && !llr_beat_q
+          },
+          tlast: llr_re_end && llr_head.meta.last_symbol,
+          re_end: llr_re_end,
+          re_first: llr_head.meta.first,
+          job_end: llr_re_end && llr_head.meta.last_job,
+          slot: llr_head.meta.slot
+      };
+  assign llr_head_aborted = llr_head_valid && abort_slots_i[llr_head.meta.slot];
+  assign llr_push = llr_head_valid && !llr_head_aborted && llr_skid_ready &&
+      !(llr_beat.job_end && end_busy_i);
+  assign llr_pop = (llr_push && llr_re_end) || llr_head_aborted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      llr_beat_q <= 1'b0;
+    end else if (llr_head_aborted) begin
+      llr_beat_q <= 1'b0;
+    end else if (llr_push) begin
+      llr_beat_q <= !llr_re_end;
+    end
+  end
+
+  // Output buffer and port. The port takes the stream fields and the head the bookkeeping ones.
+  /* verilator lint_off UNUSEDSIGNAL */
+  llr_beat_t llr_out;
+  llr_beat_t llr_port;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic llr_out_valid;
+  logic llr_port_valid;
+  logic llr_fire;
+  logic llr_drop;
+  logic llr_close_fire;
+  logic llr_open_q;
+  logic [SLOT_W-1:0] llr_open_slot_q;
+  logic [TAG_W-1:0] llr_open_tag_q;
+  logic llr_open_symbols_q;
+  logic llr_close_needed;
+  llr_beat_t llr_close_beat;
+
+  assign llr_close_needed = llr_open_q && abort_slots_i[llr_open_slot_q];
+  assign llr_close_beat = '{
+          tdata: '0,
+          tkeep: '0,
+          tuser: '{symbols: llr_open_symbols_q, aborted: 1'b1, tag: llr_open_tag_q, sof: 1'b0},
+          tlast: 1'b1,
+          re_end: 1'b0,
+          re_first: 1'b0,
+          job_end: 1'b0,
+          slot: llr_open_slot_q
+      };
+
+  ldg_formatter_skid #(
+      .data_t(llr_beat_t)
+  ) u_llr_skid (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .in_data_i     (llr_beat),
+      .in_valid_i    (llr_push),
+      .in_ready_o    (llr_skid_ready),
+      .head_o        (llr_out),
+      .head_valid_o  (llr_out_valid),
+      .head_aborted_i(abort_slots_i[llr_out.slot]),
+      .close_i       (llr_close_needed),
+      .close_data_i  (llr_close_beat),
+      .out_data_o    (llr_port),
+      .out_valid_o   (llr_port_valid),
+      .out_ready_i   (llr_tready_i),
+      .fire_o        (llr_fire),
+      .drop_o        (llr_drop),
+      .close_fire_o  (llr_close_fire)
+  );
+
+  assign llr_o = '{
+          tdata: llr_port.tdata,
+          tkeep: llr_port.tkeep,
+          tuser: llr_port.tuser,
+          tlast: llr_port.tlast,
+          tvalid: llr_port_valid
+      };
+
+  // An RE is gone when its last beat leaves or is dropped, or when its queue entry is dropped
+  assign llr_re_gone_o = 2'((llr_fire || llr_drop) && llr_out.re_end) + 2'(llr_head_aborted);
+
+  // Packet open on the port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      llr_open_q         <= 1'b0;
+      llr_open_slot_q    <= '0;
+      llr_open_tag_q     <= '0;
+      llr_open_symbols_q <= 1'b0;
+    end else if (llr_fire) begin
+      llr_open_q         <= !llr_out.tlast;
+      llr_open_slot_q    <= llr_out.slot;
+      llr_open_tag_q     <= llr_out.tuser.tag;
+      llr_open_symbols_q <= llr_out.tuser.symbols;
+    end else if (llr_close_fire) begin
+      llr_open_q <= 1'b0;
+    end
+  end
+
+  // Output buffer head for the job end
+  assign llr_end_push_o = llr_push && llr_beat.job_end;
+  assign llr_out_valid_o = llr_out_valid;
+  assign llr_out_slot_o = llr_out.slot;
+  assign llr_out_re_first_o = llr_out.re_first;
+  assign llr_out_re_end_o = llr_out.re_end;
+  assign llr_out_job_end_o = llr_out.job_end;
+  assign llr_fire_o = llr_fire;
+  assign llr_drop_o = llr_drop;
+  assign llr_close_needed_o = llr_close_needed;
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   llr_o.tvalid && !llr_tready_i |=> llr_o.tvalid && $stable(
+      llr_o
+  ))
+  else $error("ldg_formatter_llr: LLR beat changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   llr_o.tvalid && !llr_o.tuser.aborted |->
+                   llr_o.tkeep[0] && ((llr_o.tkeep + 1'b1) & llr_o.tkeep) == '0)
+  else $error("ldg_formatter_llr: TKEEP not contiguous from byte 0");
+
+  for (genvar k = 0; k < BeatBytes; k++) begin : gen_unused_byte_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     llr_o.tvalid && !llr_o.tkeep[k] |-> llr_o.tdata[8*k+:8] == '0)
+    else $error("ldg_formatter_llr: unused byte %0d not zero", k);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   llr_head_valid |-> llr_head.meta.bytes != '0)
+  else $error("ldg_formatter_llr: RE without bytes");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   llr_valid_i && llr_last_half_i |-> layout_q[llr_slot_i].total != '0)
+  else $error("ldg_formatter_llr: RE for a slot without layout");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   llr_o.tvalid && llr_o.tuser.aborted |-> llr_o.tlast && !llr_o.tuser.sof &&
+                   llr_o.tkeep == '0 && llr_o.tdata == '0)
+  else $error("ldg_formatter_llr: LLR closing beat not empty");
+
+  // One closing beat per abort, and nothing of an aborted slot after it
+  logic llr_closed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      llr_closed_q <= 1'b0;
+    end else begin
+      llr_closed_q <= abort_slots_i != '0 && (llr_closed_q || llr_close_fire);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) llr_close_fire |-> !llr_closed_q)
+  else $error("ldg_formatter_llr: second LLR closing beat in one abort");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   llr_fire && llr_closed_q |-> !abort_slots_i[llr_out.slot])
+  else $error("ldg_formatter_llr: LLR beat of an aborted slot after its closing beat");
+`endif
+
+endmodule

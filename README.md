@@ -216,5 +216,3 @@ for these checks was synthesized before its abort logic was added.
   helper functions in `ldg_pkg` and the saturating helpers of the lane
   show uncovered branches although every test takes them. They are
   counted as uncovered, not excluded.
-- `ldg_formatter.sv` has grown past the 600 lines at which a module is
-  split.
