@@ -37,8 +37,10 @@ proc unit_of {name} {
   return top
 }
 
-# Worst slack over the path ends of every path group
-proc slack_of {paths} {
+# Worst slack over the path ends of one search. The search frees its path ends at the next
+# call, so each result is read before another search runs.
+proc worst_slack {args} {
+  set paths [find_timing_paths {*}$args]
   if {[llength $paths] == 0} {
     return none
   }
@@ -113,13 +115,12 @@ foreach unit $units {
       set outside [concat $outside [dict get $endpoints $other]]
     }
   }
-  set all [find_timing_paths -to $inside -path_delay $delay]
-  set between [find_timing_paths -from $outside -to $inside -path_delay $delay]
-  puts $report "$check $unit slack [slack_of $all] between [slack_of $between]"
+  set all [worst_slack -to $inside -path_delay $delay]
+  set between [worst_slack -from $outside -to $inside -path_delay $delay]
+  puts $report "$check $unit slack $all between $between"
 }
-set outputs [find_timing_paths -to [all_outputs] -path_delay $delay]
-puts $report "$check outputs slack [slack_of $outputs]"
-puts $report "$check worst slack [slack_of [find_timing_paths -path_delay $delay]]"
+puts $report "$check outputs slack [worst_slack -to [all_outputs] -path_delay $delay]"
+puts $report "$check worst slack [worst_slack -path_delay $delay]"
 close $report
 
 report_checks -path_delay $delay -group_path_count 5 -fields {fanout cap slew} -digits 1 \
