@@ -11,7 +11,7 @@ foreach lef $::env(LEFS) {
 foreach netlist $::env(NETLISTS) {
   read_verilog $netlist
 }
-link_design $::env(DESIGN_NAME)
+link_design -hier $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
 # Resets are not buffered until placement, so only data pins are timed here
@@ -102,22 +102,45 @@ if {$setup} {
   }
 }
 
-# Worst paths ending in each unit: from anywhere, and from outside it (paths between units)
+# Worst path ending in each unit
 foreach unit $units {
   set inside [dict get $endpoints $unit]
   if {[llength $inside] == 0} {
-    puts $report "$check $unit slack none between none"
-    continue
+    dict set slack $unit none
+  } else {
+    dict set slack $unit [worst_slack -to $inside -path_delay $delay]
   }
-  set outside [all_inputs -no_clocks]
-  foreach other $units {
-    if {$other ne $unit} {
-      set outside [concat $outside [dict get $endpoints $other]]
+  dict set between $unit none
+}
+
+# Paths between units cross a unit's boundary pins. A search with -from or -through redoes the
+# arrivals of the whole design, so we run one such search for every boundary and sort each
+# endpoint's worst crossing path to the unit that holds the endpoint (outputs are timed below).
+set boundary {}
+foreach unit $::env(UNITS) {
+  set boundary [concat $boundary [get_pins -quiet -of_objects [get_cells $unit]]]
+}
+if {[llength $boundary] > 0} {
+  foreach path [find_timing_paths -through $boundary -path_delay $delay \
+      -group_path_count 100000000 -endpoint_path_count 1] {
+    set endpoint [get_full_name [get_property $path endpoint]]
+    if {[string first "/" $endpoint] < 0} {
+      continue
+    }
+    set unit [unit_of $endpoint]
+    set path_slack [get_property $path slack]
+    set worst [dict get $between $unit]
+    if {$worst eq "none" || $path_slack < $worst} {
+      dict set between $unit $path_slack
     }
   }
-  set all [worst_slack -to $inside -path_delay $delay]
-  set between [worst_slack -from $outside -to $inside -path_delay $delay]
-  puts $report "$check $unit slack $all between $between"
+}
+foreach unit $units {
+  set worst [dict get $between $unit]
+  if {$worst ne "none"} {
+    set worst [format %.1f $worst]
+  }
+  puts $report "$check $unit slack [dict get $slack $unit] between $worst"
 }
 puts $report "$check outputs slack [worst_slack -to [all_outputs] -path_delay $delay]"
 puts $report "$check worst slack [worst_slack -path_delay $delay]"
