@@ -685,7 +685,11 @@ Job slots and job changes
 The job engine loads checked jobs into slots 0, 1, 0, 1 in descriptor
 order. A slot's parameters stay stable while its valid bit is set. When the
 output side reports the job's last beat, the engine copies the job's
-statistics and clears the slot's valid bit. The ingress and the channel
+statistics and clears the slot's valid bit. The ingress adds a received
+vector's saturations to its slot's count two cycles after the vector is
+taken and marks the slot as pending in between. The engine holds a done
+whose slot is pending, which only an aborted job's done can meet, for at
+most those two cycles. The ingress and the channel
 buffer clear their counts for the slot when the valid bit falls, and the
 output side restarts its counts with the first RE of the next job in the
 slot and reports zero until then.

@@ -523,7 +523,10 @@ The abort runs in this order:
    3. Its re_count counts the REs all of whose beats left, so an RE cut
    short by the closing beat is not counted. Its statistics and flags are
    those counted up to the abort. The input statistics cover the beats
-   taken before the abort. output_saturations and sinr_mean (the sum of
+   taken before the abort, including a beat taken at the clock edge that
+   completes the APB write of ABORT. A received vector of which only the
+   first beat was taken adds no input saturations, because it is
+   discarded. output_saturations and sinr_mean (the sum of
    rho_u scaled by inv_re_count, as for a complete job) cover every RE
    counted in re_count and may also cover up to ``ABORT_OUTPUT_SLACK``
    (``ldg_pkg``, 35) REs that follow them in RE order and were inside the

@@ -39,6 +39,7 @@ module ldg_ingress
     input logic [TAG_W-1:0] uncancel_tag_i,
 
     output ingress_stats_t [NUM_SLOTS-1:0] stats_o,
+    output logic           [NUM_SLOTS-1:0] stats_pending_o,
 
     output logic abort_idle_o
 );
@@ -491,13 +492,20 @@ module ldg_ingress
 
   assign stats_o = stats_q;
 
+  // A slot's statistics are final only once no saturation count of its REs is on its way. The
+  // engine waits for this before it takes an aborted job's statistics, because the output side
+  // can report such a job within two cycles of its last RE.
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      stats_pending_o[s] = (sat_flags_valid_q && sat_flags_slot_q == SLOT_W'(s)) ||
+          (sat_count_valid_q && sat_count_slot_q == SLOT_W'(s));
+    end
+  end
+
   // Nothing of an aborted job left: no pointer to step, no item in assembly or held beat of
   // an aborted tag, no saturation count on its way
-  logic sat_aborted;
-
-  assign sat_aborted = (sat_flags_valid_q && abort_i.slots[sat_flags_slot_q]) ||
-      (sat_count_valid_q && abort_i.slots[sat_count_slot_q]);
-  assign abort_idle_o = !re_skip && !chan_skip && rx_idle && sym_idle && chan_idle && !sat_aborted;
+  assign abort_idle_o = !re_skip && !chan_skip && rx_idle && sym_idle && chan_idle &&
+      (stats_pending_o & abort_i.slots) == '0;
 
 `ifndef SYNTHESIS
   // Assertions

@@ -28,6 +28,7 @@ module ldg_job_engine #(
     output ldg_pkg::abort_t abort_o,
     input logic abort_idle_i,
     input ldg_pkg::ingress_stats_t [ldg_pkg::NUM_SLOTS-1:0] ingress_stats_i,
+    input logic [ldg_pkg::NUM_SLOTS-1:0] ingress_pending_i,
     input ldg_pkg::output_stats_t [ldg_pkg::NUM_SLOTS-1:0] output_stats_i,
     input logic [15:0] zero_columns_i[ldg_pkg::NUM_SLOTS],
     input logic [2:0] sof_valid_i,
@@ -57,7 +58,7 @@ module ldg_job_engine #(
   localparam int unsigned InputStreams = 3;
 
   // Cycles from the output side's last beat to its done report
-  localparam logic [31:0] DoneLatency = 32'd0;
+  localparam logic [31:0] DoneLatency = 32'd1;
 
   typedef struct packed {
     logic [31:0] input_saturations;
@@ -199,12 +200,13 @@ module ldg_job_engine #(
   end
 
   // Only one tag can be cancelled per cycle, so a rejected descriptor waits while an
-  // aborted job's done takes the cancel port.
+  // aborted job's done takes the cancel port. A done waits while the ingress still has a
+  // saturation count of its slot on the way, which can only happen to an aborted job.
   logic done_fire;
   logic done_cancel;
 
-  assign done_ready_o = 1'b1;
-  assign done_fire = done_valid_i && slot_state_q[done_i.slot] == SLOT_ACTIVE;
+  assign done_ready_o = !ingress_pending_i[done_i.slot];
+  assign done_fire = done_valid_i && done_ready_o && slot_state_q[done_i.slot] == SLOT_ACTIVE;
   assign done_cancel = done_fire && done_i.aborted;
 
   // A descriptor that arrives during an abort, or in the cycle of the abort write, is dropped
@@ -662,6 +664,11 @@ module ldg_job_engine #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_valid_i |-> slot_state_q[done_i.slot] == SLOT_ACTIVE)
   else $error("ldg_job_engine: done for a slot without a job in flight");
+
+  // The cycles field assumes that a complete job's done is taken at once
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_valid_i && !done_i.aborted |-> done_ready_o)
+  else $error("ldg_job_engine: done of a complete job held");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fetch_accept |-> slot_state_q[load_slot_q] == SLOT_EMPTY)

@@ -108,6 +108,7 @@ module ldg_top #(
   logic done_valid;
   logic done_ready;
   ingress_stats_t [NUM_SLOTS-1:0] ingress_stats;
+  logic [NUM_SLOTS-1:0] ingress_pending;
   output_stats_t [NUM_SLOTS-1:0] output_stats;
   logic [15:0] zero_columns[NUM_SLOTS];
   logic cancel_valid;
@@ -127,29 +128,30 @@ module ldg_top #(
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t)
   ) u_job_engine (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .apb_req_i       (apb_req_i),
-      .apb_rsp_o       (apb_rsp),
-      .axi_req_o       (axi_req),
-      .axi_rsp_i       (axi_rsp_i),
-      .irq_o           (irq_o),
-      .job_o           (job),
-      .abort_o         (abort),
-      .abort_idle_i    (abort_idle),
-      .done_i          (done),
-      .done_valid_i    (done_valid),
-      .done_ready_o    (done_ready),
-      .ingress_stats_i (ingress_stats),
-      .output_stats_i  (output_stats),
-      .zero_columns_i  (zero_columns),
-      .sof_valid_i     (sof_valid),
-      .sof_tag_i       (sof_tag),
-      .cancel_valid_o  (cancel_valid),
-      .cancel_tag_o    (cancel_tag),
-      .uncancel_valid_o(uncancel_valid),
-      .uncancel_tag_o  (uncancel_tag),
-      .split_o         (split)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .apb_req_i        (apb_req_i),
+      .apb_rsp_o        (apb_rsp),
+      .axi_req_o        (axi_req),
+      .axi_rsp_i        (axi_rsp_i),
+      .irq_o            (irq_o),
+      .job_o            (job),
+      .abort_o          (abort),
+      .abort_idle_i     (abort_idle),
+      .done_i           (done),
+      .done_valid_i     (done_valid),
+      .done_ready_o     (done_ready),
+      .ingress_stats_i  (ingress_stats),
+      .ingress_pending_i(ingress_pending),
+      .output_stats_i   (output_stats),
+      .zero_columns_i   (zero_columns),
+      .sof_valid_i      (sof_valid),
+      .sof_tag_i        (sof_tag),
+      .cancel_valid_o   (cancel_valid),
+      .cancel_tag_o     (cancel_tag),
+      .uncancel_valid_o (uncancel_valid),
+      .uncancel_tag_o   (uncancel_tag),
+      .split_o          (split)
   );
 
   // Ingress
@@ -186,7 +188,8 @@ module ldg_top #(
       .cancel_tag_i    (cancel_tag),
       .uncancel_valid_i(uncancel_valid),
       .uncancel_tag_i  (uncancel_tag),
-      .stats_o         (ingress_stats)
+      .stats_o         (ingress_stats),
+      .stats_pending_o (ingress_pending)
   );
 
   // Channel buffer
@@ -362,8 +365,13 @@ module ldg_top #(
       !axi_req_o.b_ready && !axi_req_o.ar_valid && !axi_req_o.r_ready)
   else $error("ldg_top: AXI4 valid or ready in reset");
 
-  assert property (@(posedge clk_i) disable iff (!rst_n) done_valid |-> done_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_n) done_valid && !done.aborted |-> done_ready)
   else $error("ldg_top: job done not taken");
+
+  // An aborted job's done waits at most for the ingress's two-stage saturation count
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      done_valid && !done_ready ##1 done_valid && !done_ready |=> done_ready)
+  else $error("ldg_top: aborted job done held more than two cycles");
 
   // Abort drain inside the block, without the output streams and the AXI4 bursts
   logic inner_idle;

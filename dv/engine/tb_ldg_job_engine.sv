@@ -29,6 +29,7 @@ module tb_ldg_job_engine;
   abort_t abort;
   logic abort_idle;
   ingress_stats_t [NUM_SLOTS-1:0] ingress_stats;
+  logic [NUM_SLOTS-1:0] ingress_pending;
   output_stats_t [NUM_SLOTS-1:0] output_stats;
   logic [15:0] zero_columns[NUM_SLOTS];
   logic cancel_valid;
@@ -42,29 +43,30 @@ module tb_ldg_job_engine;
   ldg_job_engine #(
       .CFG(Cfg)
   ) dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .apb_req_i       (apb_req),
-      .apb_rsp_o       (apb_rsp),
-      .axi_req_o       (axi_req),
-      .axi_rsp_i       (axi_rsp),
-      .irq_o           (irq),
-      .job_o           (job),
-      .done_i          (done),
-      .done_valid_i    (done_valid),
-      .done_ready_o    (done_ready),
-      .abort_o         (abort),
-      .abort_idle_i    (abort_idle),
-      .ingress_stats_i (ingress_stats),
-      .output_stats_i  (output_stats),
-      .zero_columns_i  (zero_columns),
-      .sof_valid_i     (sof_valid),
-      .sof_tag_i       (sof_tag),
-      .cancel_valid_o  (cancel_valid),
-      .cancel_tag_o    (cancel_tag),
-      .uncancel_valid_o(uncancel_valid),
-      .uncancel_tag_o  (uncancel_tag),
-      .split_o         (split)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .apb_req_i        (apb_req),
+      .apb_rsp_o        (apb_rsp),
+      .axi_req_o        (axi_req),
+      .axi_rsp_i        (axi_rsp),
+      .irq_o            (irq),
+      .job_o            (job),
+      .done_i           (done),
+      .done_valid_i     (done_valid),
+      .done_ready_o     (done_ready),
+      .abort_o          (abort),
+      .abort_idle_i     (abort_idle),
+      .ingress_stats_i  (ingress_stats),
+      .ingress_pending_i(ingress_pending),
+      .output_stats_i   (output_stats),
+      .zero_columns_i   (zero_columns),
+      .sof_valid_i      (sof_valid),
+      .sof_tag_i        (sof_tag),
+      .cancel_valid_o   (cancel_valid),
+      .cancel_tag_o     (cancel_tag),
+      .uncancel_valid_o (uncancel_valid),
+      .uncancel_tag_o   (uncancel_tag),
+      .split_o          (split)
   );
 
   initial clk = 1'b0;
@@ -434,7 +436,8 @@ module tb_ldg_job_engine;
     if (info.aborted) begin
       aborted_unrecorded--;
     end else if (info.code == ERR_NONE) begin
-      elapsed = longint'(info.done_cycle) - longint'(info.start_cycle);
+      // The output side reports a done in the cycle after the job's last beat
+      elapsed = longint'(info.done_cycle) - longint'(info.start_cycle) - 1;
       check(
           longint'(seen.cycles) + longint'(CycleSlack) >= elapsed &&
               longint'(seen.cycles) <= elapsed + longint'(CycleSlack),
@@ -470,6 +473,12 @@ module tb_ldg_job_engine;
   pending_done_t done_q[$];
   sof_event_t sof_q[$];
   bit done_hold;
+
+  // Saturation counts of an aborted job still on their way through the ingress when its done
+  // comes: cycles left, and the job whose count lands when they run out
+  int unsigned pending_left[NUM_SLOTS];
+  int unsigned pending_job[NUM_SLOTS];
+  int unsigned dones_held;
 
   // Abort model: the write as the engine samples it, the slots it must mark, and the units'
   // idle report, which stays low until every aborted job's done has been given and a random
@@ -580,12 +589,13 @@ module tb_ldg_job_engine;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      slot_valid_q <= '0;
-      done_valid   <= 1'b0;
-      done         <= '0;
-      sof_valid    <= '0;
-      sof_tag      <= '0;
-      abort_idle   <= 1'b1;
+      slot_valid_q    <= '0;
+      done_valid      <= 1'b0;
+      done            <= '0;
+      ingress_pending <= '0;
+      sof_valid       <= '0;
+      sof_tag         <= '0;
+      abort_idle      <= 1'b1;
       model_aborting = 1'b0;
       abort_check_due = 1'b0;
       rd_open_m = 1'b0;
@@ -594,6 +604,7 @@ module tb_ldg_job_engine;
         ingress_stats[slot] <= '0;
         output_stats[slot]  <= '0;
         zero_columns[slot]  <= '0;
+        pending_left[slot] = 0;
       end
     end else begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -762,23 +773,46 @@ module tb_ldg_job_engine;
       if (axi_req.aw_valid && axi_rsp.aw_ready) wr_open_m = 1'b1;
       if (axi_rsp.b_valid && axi_req.b_ready) wr_open_m = 1'b0;
 
-      // Last output beat, in job order, or the aborted done after the job's drain
-      done_valid <= 1'b0;
-      if (done_q.size() != 0 && ((!done_hold && done_due(
-              done_q[0].number
-          )) || (script_step == 2 && script_kind == SCRIPT_ABORT_WITH_DONE))) begin
-        pending_done_t head;
-        head = done_q.pop_front();
-        done_valid <= 1'b1;
-        done.slot <= SLOT_W'(head.slot);
-        done.aborted <= jobs[head.number].aborted;
-        done.re_count <= jobs[head.number].aborted ? jobs[head.number].abort_re_count : re_count_of(
-            jobs[head.number].desc.symbols,
-            jobs[head.number].desc.bundle_size,
-            jobs[head.number].desc.bundle_count
-        );
-        jobs[head.number].done_cycle = cycle;
-        check(done_ready, "done not ready");
+      // A late count lands as its pending bit falls
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (pending_left[slot] != 0) begin
+          pending_left[slot]--;
+          if (pending_left[slot] == 0) begin
+            ingress_pending[slot] <= 1'b0;
+            ingress_stats[slot].input_saturations <= jobs[pending_job[slot]].input_saturations;
+          end
+        end
+      end
+
+      // Last output beat, in job order, or the aborted done after the job's drain. The engine
+      // holds a done only while the ingress has a count of its slot on the way.
+      if (done_valid && !done_ready) begin
+        check(done.aborted && ingress_pending[done.slot], "done held without a pending count");
+        dones_held++;
+      end else begin
+        done_valid <= 1'b0;
+        if (done_q.size() != 0 && ((!done_hold && done_due(
+                done_q[0].number
+            )) || (script_step == 2 && script_kind == SCRIPT_ABORT_WITH_DONE))) begin
+          pending_done_t head;
+          head = done_q.pop_front();
+          done_valid <= 1'b1;
+          done.slot <= SLOT_W'(head.slot);
+          done.aborted <= jobs[head.number].aborted;
+          done.re_count <= jobs[head.number].aborted ? jobs[head.number].abort_re_count :
+              re_count_of(
+              jobs[head.number].desc.symbols,
+              jobs[head.number].desc.bundle_size,
+              jobs[head.number].desc.bundle_count
+          );
+          jobs[head.number].done_cycle = cycle;
+          if (jobs[head.number].aborted && chance(50)) begin
+            pending_left[head.slot] = $urandom_range(1, 2);
+            pending_job[head.slot]  = head.number;
+            ingress_pending[head.slot] <= 1'b1;
+            jobs[head.number].input_saturations += $urandom_range(1, 128);
+          end
+        end
       end
       case (script_step)
         1: begin
@@ -1842,6 +1876,8 @@ module tb_ldg_job_engine;
     repeat (20) @(posedge clk);
     check(record_order_q.size() == 0, $sformatf("%0d records missing", record_order_q.size()));
     check(cancel_q.size() == 0 && uncancel_q.size() == 0, "tag pulses missing");
+    check(dones_held != 0, "no aborted done met a pending input count");
+    $display("engine: %0d cycles of aborted dones held for input counts", dones_held);
     $display("engine: %0d passed, %0d failed", passed, failed);
     if (failed == 0) begin
       $display("PASS");

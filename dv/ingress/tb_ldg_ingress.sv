@@ -27,6 +27,7 @@ module tb_ldg_ingress;
   logic uncancel_valid;
   logic [TAG_W-1:0] uncancel_tag;
   ingress_stats_t [NUM_SLOTS-1:0] stats;
+  logic [NUM_SLOTS-1:0] stats_pending;
   abort_t abort;
   logic abort_idle;
 
@@ -52,6 +53,7 @@ module tb_ldg_ingress;
       .uncancel_valid_i(uncancel_valid),
       .uncancel_tag_i  (uncancel_tag),
       .stats_o         (stats),
+      .stats_pending_o (stats_pending),
       .abort_idle_o    (abort_idle)
   );
 
@@ -530,6 +532,21 @@ module tb_ldg_ingress;
     if (rst_n && col_valid && col_ready) check_col();
     if (rst_n && re_valid && abort.slots[re.slot]) fail("RE of an aborted job offered");
     if (rst_n && col_valid && abort.slots[col.slot]) fail("column of an aborted job offered");
+  end
+
+  // A slot's saturation count covers every RE taken so far whenever none of its counts is pending
+  always @(negedge clk) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (rst_n && job_slots[slot].valid && !stats_pending[slot] &&
+          int'(stats[slot].input_saturations) != stim.sat_taken[slot]) begin
+        fail($sformatf(
+             "slot %0d: saturations %0d with no count pending, %0d taken",
+             slot,
+             stats[slot].input_saturations,
+             stim.sat_taken[slot]
+             ));
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -1020,6 +1020,19 @@ def abort_no_input(name):
 
 
 @case()
+def abort_input_saturation(name):
+    """Received vectors that saturate in alignment, taken back to back, and an abort in the cycle
+    an RE is taken, long before any result of the job reaches the output side"""
+    def jobs(rng):
+        job = Job(index=0, layers=4, iterations=8, bundle_size=12, bundle_count=2, symbols=2, noise=0.05)
+        fill_rayleigh(job, rng)
+        fill_uplink_data(job, rng, fixed_exponent=0, e_ref=-4)
+        return [job]
+    return abort_at(name, jobs, ("in", 0, 0, 21, 0), rx_gap=0, chan_gap=0, rx_after_chan=1,
+                    expect_re_at_abort=1)
+
+
+@case()
 def admission_double_retry(name):
     """LLR stream stalled 6,000 cycles, so the reorder buffer and result FIFOs fill and results
     retry for credits turn after turn, then released"""

@@ -8,7 +8,6 @@ module tb_ldg_top;
   localparam logic [AXI_ADDR_W-1:0] DESC_BASE = 64'h0000_0001_0000_1000;
   localparam logic [AXI_ADDR_W-1:0] CPL_BASE = 64'h0000_0002_0000_0800;
   localparam int MAX_REPORTS = 20;
-  localparam longint CYCLES_TOLERANCE = 2;
   localparam int NUM_OUT_STREAMS = 2;
 
   // Testbench code reads only the fields of the wide package structs that it checks, and the
@@ -328,6 +327,7 @@ module tb_ldg_top;
   // cycle of the job's last beat must see that beat counted
   record_t aborted_records[$];
   int aborted_record_jobs[$];
+  bit re_at_abort_edge;
 
   // Trigger of the next epoch
   epoch_data watched;
@@ -587,13 +587,32 @@ module tb_ldg_top;
     end
   endfunction
 
-  // Record of a job stopped by the abort: counts within the model's bounds for the REs that left
+  // The RE's last input beat was accepted no later than the abort's edge
+  function automatic bit taken_before_abort(int j, int re);
+    int key;
+    key = re_key(j, re);
+    return re_in_cycle.exists(key) && re_in_cycle[key] <= abort_edge;
+  endfunction
+
+  // Record of a job stopped by the abort: counts within the model's bounds for the REs that left,
+  // and input_saturations exactly that of the REs whose last beat was accepted by the abort's edge
   function automatic void check_aborted_record(record_t seen, int j);
     record_t low;
     record_t high;
+    record_t taken_prefix;
     int index;
+    int taken;
     index = model.jobs[j].index;
     model.abort_bounds(j, res_out[j], low, high);
+    // Framing errors pad or drop items, so the REs taken no longer map onto the job's REs
+    if (high.framing_errors == 0) begin
+      taken = 0;
+      while (taken_before_abort(j, taken)) taken++;
+      if (taken > 0 && re_in_cycle[re_key(j, taken-1)] == abort_edge) re_at_abort_edge = 1'b1;
+      taken_prefix = model.prefix_record(j, taken, low);
+      low.input_saturations = taken_prefix.input_saturations;
+      high.input_saturations = taken_prefix.input_saturations;
+    end
     if (seen.index != low.index || seen.tag != low.tag || seen.status != STATUS_ABORTED) begin
       fail($sformatf(
            "record index %0d tag %0d status %0d, expected aborted job %0d (tag %0d, status 3)",
@@ -646,12 +665,16 @@ module tb_ldg_top;
   endfunction
 
   function automatic void check_aborted_records();
+    re_at_abort_edge = 1'b0;
     foreach (aborted_records[n]) check_aborted_record(aborted_records[n], aborted_record_jobs[n]);
+    if (knob("expect_re_at_abort", 0) != 0 && !re_at_abort_edge) begin
+      fail("no RE of an aborted job was taken at the abort's edge, as the case requires");
+    end
     aborted_records.delete();
     aborted_record_jobs.delete();
   endfunction
 
-  // Completion records against the model, every field but cycles exactly
+  // Completion records against the model, and cycles against the ports
   function automatic void check_record(logic [AXI_ADDR_W-1:0] entry_addr,
                                        logic [8*RECORD_BYTES-1:0] entry_data,
                                        logic [1:0] entry_resp);
@@ -748,8 +771,7 @@ module tb_ldg_top;
         end
       end else begin
         measured = last_out[j] - first_in[j];
-        if (longint'(seen.cycles) > measured + CYCLES_TOLERANCE ||
-            longint'(seen.cycles) + CYCLES_TOLERANCE < measured) begin
+        if (longint'(seen.cycles) != measured) begin
           fail($sformatf(
                "job %0d: record cycles %0d, measured %0d (first rx %0d, chan %0d, sym %0d, last out %0d)",
                expected.index,

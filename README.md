@@ -199,12 +199,6 @@ for these checks was synthesized before its abort logic was added.
   lane can delay that lane's queued REs by one more turn. Only latency
   grows, and nothing is lost or reordered (architecture, Admission
   control). The dispatcher's assertion allows one turn per retry.
-- An aborted job's input_saturations can miss the REs taken in the last
-  two cycles before the abort, when the output side reports the aborted
-  job within two cycles of the abort (a job with nothing in the output
-  side), because the ingress's count trails the RE by two cycles.
-- The top-level testbench checks the record's `cycles` field within two
-  cycles, not exactly.
 - The kills of mutants m012 and m018 rest on how Verilator treats a loop
   index one past a fixed-size vector. Under the language standard both may
   be equivalent, and their eqy proofs did not finish in 600 s
