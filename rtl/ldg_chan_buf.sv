@@ -768,6 +768,29 @@ module ldg_chan_buf
       abort_active_q && !abort_i.active |-> abort_idle_q && (slot_busy & abort_slots_q) == '0)
   else $error("ldg_chan_buf: abort ended with a bundle of an aborted slot not FREE");
 
+  // Idle within ChanDrain cycles once the lanes are idle and no column of an aborted slot
+  // arrives
+  localparam int unsigned ChanDrain = 8;
+
+  logic abort_quiet;
+  int unsigned abort_quiet_q;
+
+  assign abort_quiet = abort_i.active && abort_lanes_idle_i &&
+      !(col_valid_i && abort_i.slots[col_i.slot]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_quiet_q <= 0;
+    end else begin
+      abort_quiet_q <= abort_quiet ? abort_quiet_q + 1 : 0;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_quiet && abort_quiet_q >= ChanDrain |-> abort_idle_o)
+  else
+    $error("ldg_chan_buf: not idle %0d cycles after the lanes and the ingress stopped", ChanDrain);
+
   // Channel ownership. A job is known by its slot and by how many jobs have left that slot
   // before it. Every row keeps the job that wrote it last, and a fill may read only rows of its
   // own job.

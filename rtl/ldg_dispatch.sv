@@ -461,6 +461,41 @@ module ldg_dispatch
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_cycles_q <= 4 * LOOP_STAGES)
   else $error("ldg_dispatch: abort drain took more than four loop turns");
 
+  // No RE is admitted during an abort, and by its end every credit that an RE of an aborted
+  // slot took has come back
+  logic [SLOT_W-1:0] admit_slot_q[Depth];
+  logic abort_was_q;
+  logic [NUM_SLOTS-1:0] abort_slots_q;
+  logic credit_left;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_was_q   <= 1'b0;
+      abort_slots_q <= '0;
+    end else begin
+      abort_was_q   <= abort_i.active;
+      abort_slots_q <= abort_i.slots;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit) admit_slot_q[commit_seq[SeqIdxW-1:0]] <= commit_slot;
+  end
+
+  always_comb begin
+    credit_left = 1'b0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (in_flight_q[i] && abort_slots_q[admit_slot_q[i]]) credit_left = 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> !abort_i.active)
+  else $error("ldg_dispatch: RE admitted during an abort");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_was_q && !abort_i.active |-> !credit_left)
+  else $error("ldg_dispatch: abort ended before every credit of an aborted RE came back");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pre_alloc |-> !pre_active[pre_lane[LaneIdxW-1:0]] && !pre_busy[pre_lane[LaneIdxW-1:0]])
   else $error("ldg_dispatch: second preprocessing in one lane");

@@ -450,6 +450,97 @@ module ldg_reorder
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_fire |-> !order_release_bad)
   else $error("ldg_reorder: release is not the oldest admitted RE with its own result");
+
+  // Abort. Nothing of an aborted slot is left when it ends, and when every entry held at its
+  // start belongs to an aborted slot the buffer is idle within DrainBound cycles.
+  localparam int unsigned DrainBound = Depth / 2 + 4;
+
+  logic abort_was_q;
+  logic [NUM_SLOTS-1:0] abort_slots_q;
+  logic abort_left;
+  logic abort_all;
+  logic abort_timed_q;
+  int unsigned abort_age_q;
+
+  always_comb begin
+    abort_left = (out_cnt_q != '0 && abort_slots_q[out_q[out_rd_q].slot]) ||
+        (out_cnt_q == 2'd2 && abort_slots_q[out_q[!out_rd_q].slot]) ||
+        (read_valid_q && abort_slots_q[read_side_q.slot]);
+    abort_all = !(out_cnt_q != '0 && !abort_i.slots[out_q[out_rd_q].slot]) &&
+        !(out_cnt_q == 2'd2 && !abort_i.slots[out_q[!out_rd_q].slot]) &&
+        !(read_valid_q && !abort_i.slots[read_side_q.slot]);
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (admitted_q[i] && abort_slots_q[side_q[i].slot]) abort_left = 1'b1;
+      if (admitted_q[i] && !abort_i.slots[side_q[i].slot]) abort_all = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_was_q   <= 1'b0;
+      abort_slots_q <= '0;
+      abort_timed_q <= 1'b0;
+      abort_age_q   <= 0;
+    end else begin
+      abort_was_q   <= abort_i.active;
+      abort_slots_q <= abort_i.slots;
+      if (!abort_i.active) begin
+        abort_timed_q <= 1'b0;
+        abort_age_q   <= 0;
+      end else begin
+        if (!abort_was_q) abort_timed_q <= abort_all;
+        abort_age_q <= abort_age_q + 1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_was_q && !abort_i.active |-> !abort_left)
+  else $error("ldg_reorder: abort ended with an entry of an aborted slot left");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_timed_q && abort_age_q >= DrainBound |-> abort_idle_o)
+  else $error("ldg_reorder: abort drain took more than %0d cycles", DrainBound);
+
+  // Progress. An RE that is not aborted leaves within ReleaseBound cycles of its admission,
+  // unless a release stalled for more than StallLimit cycles in a row while it was held. The
+  // bound is the admission bound, a loop turn per pass of the longest job plus three (norm
+  // pass, emit retry, phase wait), and a release of every older entry with the longest stall.
+  localparam int unsigned StallLimit = 4;
+  localparam int unsigned ReleaseBound = CFG.admission_bound +
+      LOOP_STAGES * (MAX_LAYERS * MAX_ITER + 3) + Depth * (StallLimit + 1) + 32;
+
+  longint unsigned now_q;
+  longint unsigned admit_time_q[Depth];
+  logic [Depth-1:0] excused_q;
+  int unsigned stall_q;
+  logic [Depth-1:0] overdue;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= 0;
+      stall_q <= 0;
+      excused_q <= '0;
+    end else begin
+      now_q   <= now_q + 1;
+      stall_q <= (rel_valid_o && !rel_ready_i) ? stall_q + 1 : 0;
+      if (rel_valid_o && !rel_ready_i && stall_q >= StallLimit) excused_q <= '1;
+      if (meta_valid_i) begin
+        admit_time_q[meta_i.seq[IdxW-1:0]] <= now_q;
+        excused_q[meta_i.seq[IdxW-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      overdue[i] = order_state_q[i] == ORDER_OPEN && !excused_q[i] &&
+          !abort_i.slots[order_meta_q[i].slot] && now_q - admit_time_q[i] > 64'(ReleaseBound);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) overdue == '0)
+  else $error("ldg_reorder: RE held longer than %0d cycles", ReleaseBound);
 `endif
 
 endmodule

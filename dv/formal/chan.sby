@@ -2,22 +2,39 @@
 kind
 cover
 bmc
+abort
+drain
+abort_cover
 
 [options]
 kind: mode prove
 kind: depth 8
 cover: mode cover
+cover: depth 40
 bmc: mode bmc
 bmc: depth 30
-cover: depth 40
+abort: mode bmc
+abort: depth 16
+drain: mode bmc
+drain: depth 22
+abort_cover: mode cover
+abort_cover: depth 20
 
 [engines]
 kind: smtbmc yices
 cover: smtbmc yices
 bmc: smtbmc yices
+abort: abc bmc3
+drain: abc bmc3
+abort_cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -f chan.f --top ldg_formal_chan
+kind: read_slang -D SYNTHESIS -f chan.f --top ldg_formal_chan
+cover: read_slang -D SYNTHESIS -f chan.f --top ldg_formal_chan
+bmc: read_slang -D SYNTHESIS -f chan.f --top ldg_formal_chan
+abort: read_slang -D SYNTHESIS -D LDG_FORMAL_ABORT -f chan.f --top ldg_formal_chan
+drain: read_slang -D SYNTHESIS -D LDG_FORMAL_ABORT -D LDG_FORMAL_DRAIN -f chan.f --top ldg_formal_chan
+abort_cover: read_slang -D SYNTHESIS -D LDG_FORMAL_ABORT -f chan.f --top ldg_formal_chan
 prep -top ldg_formal_chan
 flatten
 opt -full

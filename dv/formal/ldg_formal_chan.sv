@@ -34,8 +34,30 @@ module ldg_formal_chan
 
     // Lanes
     input bundle_event_t table_i      [CFG.num_lanes],
-    input logic          table_valid_i[CFG.num_lanes]
+    input logic          table_valid_i[CFG.num_lanes],
+
+    // Abort: its start and slots, the dispatcher and lanes going idle, the ingress giving up a
+    // half-sent bundle, and the end
+    input logic                 abort_go_i,
+    input logic [NUM_SLOTS-1:0] abort_slots_i,
+    input logic                 lanes_idle_i,
+    input logic                 col_abandon_i,
+    input logic                 abort_end_i
 );
+
+  // Without LDG_FORMAL_ABORT the abort is tied off, as in the unbounded proof. LDG_FORMAL_DRAIN
+  // checks the drain claim in place of the watched-entry claim, which is the harder one for the
+  // solver once the abort is free.
+`ifdef LDG_FORMAL_ABORT
+  localparam bit AbortFree = 1'b1;
+`else
+  localparam bit AbortFree = 1'b0;
+`endif
+`ifdef LDG_FORMAL_DRAIN
+  localparam bit Drain = 1'b1;
+`else
+  localparam bit Drain = 1'b0;
+`endif
 
   localparam int unsigned NumLanes = CFG.num_lanes;
   localparam int unsigned NB = CFG.num_bundles;
@@ -82,6 +104,11 @@ module ldg_formal_chan
   logic ready_valid;
   logic [15:0] zero_columns[NUM_SLOTS];
   logic chan_idle;
+  abort_t abort;
+  abort_t abort_q;
+  logic abort_start;
+  logic abort_finish;
+  logic lanes_idle;
 
   ldg_chan_buf #(
       .CFG(CFG)
@@ -89,8 +116,8 @@ module ldg_formal_chan
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .job_i             (job),
-      .abort_i           ('0),
-      .abort_lanes_idle_i(1'b1),
+      .abort_i           (abort),
+      .abort_lanes_idle_i(lanes_idle),
       .col_i             (col),
       .col_valid_i       (col_valid_i),
       .col_ready_o       (col_ready),
@@ -129,7 +156,7 @@ module ldg_formal_chan
       watch_slot_q <= '0;
     end else begin
       for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-        if (!job[s].valid && job_load_i[s]) begin
+        if (!job[s].valid && job_load_i[s] && !abort.active && !abort_start) begin
           job[s] <= job_new_i[s];
           job[s].valid <= 1'b1;
           if (job_watch_i[s] && !watch_used_q) begin
@@ -200,6 +227,8 @@ module ldg_formal_chan
         col_slot_q   <= col.slot;
         col_next_q   <= col.column + LAYER_W'(1);
         if (col.column == '0) col_done_q[col.slot][col.bundle[IdxW-1:0]] <= 1'b1;
+      end else if (col_abandon_i && abort.slots[col_slot_q]) begin
+        col_active_q <= 1'b0;
       end
       for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
         if (job_clear[s]) col_done_q[s] <= '0;
@@ -207,15 +236,23 @@ module ldg_formal_chan
     end
   end
 
+  // The ingress may withdraw or give up a column of an aborted slot, and may still start a
+  // bundle of one
+  logic [SLOT_W-1:0] col_wait_slot;
+
+  assign col_wait_slot = col_active_q ? col_slot_q : col_slot_last_q;
+
   always_comb begin
-    if (col_wait_q) begin
+    if (col_wait_q && !abort.slots[col_wait_slot]) begin
       assume (col_valid_i);
       assume (col_active_q || (col_bundle_i == col_bundle_last_q && col_slot_i == col_slot_last_q));
     end
     if (col_valid_i && !col_active_q) begin
       assume (32'(col_bundle_i) < NB);
-      assume (job[col_slot_i].valid);
-      assume (!col_done_q[col_slot_i][col_bundle_i[IdxW-1:0]]);
+      if (!abort.slots[col_slot_i]) begin
+        assume (job[col_slot_i].valid);
+        assume (!col_done_q[col_slot_i][col_bundle_i[IdxW-1:0]]);
+      end
     end
   end
 
@@ -264,15 +301,79 @@ module ldg_formal_chan
         fills_q[s] <= fills_q[s] + CountW'(fill_fire && fill_req_i.slot == SLOT_W'(s)) -
             CountW'(fill.valid && fill.last && fill.slot == SLOT_W'(s));
       end
+      // The dispatcher forgets the aborted jobs' bundles by the end of the abort
+      if (abort_finish) begin
+        for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+          if (abort.slots[s]) begin
+            open_q[s]  <= '0;
+            fills_q[s] <= '0;
+          end
+        end
+        for (int unsigned b = 0; b < NB; b++) begin
+          if (abort.slots[seen_slot_q[b]]) seen_written_q[b] <= 1'b0;
+        end
+      end
     end
   end
 
   // A job leaves its slot once its channel stream is done, every bundle it wrote is closed and
-  // its fills have been sent
+  // its fills have been sent, or at any time while it is being aborted
+  logic [NUM_SLOTS-1:0] slot_quiet;
+
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      job_clear[s] = job[s].valid && job_clear_i[s] && open_q[s] == '0 && fills_q[s] == '0 &&
+      slot_quiet[s] = open_q[s] == '0 && fills_q[s] == '0 &&
           !(col_active_q && col_slot_q == SLOT_W'(s)) && !(col_valid_i && col.slot == SLOT_W'(s));
+      job_clear[s] = job[s].valid && job_clear_i[s] && (slot_quiet[s] || abort.slots[s]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Abort as the job engine drives it. It names every slot whose job is in flight (a quiet job
+  // may be left out, as when its done meets the abort write), no job is loaded until it ends,
+  // and during it nothing arrives for a slot that is not aborted. Once the dispatcher and the
+  // lanes report idle, no fill request, close or table write-back arrives either. The abort
+  // ends once the buffer is idle, the ingress has stopped and the aborted jobs have left.
+  // ---------------------------------------------------------------------------
+
+  logic lanes_idle_q;
+  logic [NUM_SLOTS-1:0] job_valid;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) job_valid[s] = job[s].valid;
+  end
+
+  assign abort_start = AbortFree && rst_n && !abort_q.active && abort_go_i;
+  assign abort_finish = abort_q.active && abort_end_i && chan_idle && lanes_idle &&
+      (abort_q.slots & job_valid) == '0 && !(col_active_q && abort_q.slots[col_slot_q]) &&
+      !(col_valid_i && abort_q.slots[col.slot]);
+  assign abort = AbortFree ? abort_q : '0;
+  assign lanes_idle = !abort.active || lanes_idle_q || lanes_idle_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      abort_q <= '0;
+    end else if (abort_start) begin
+      abort_q.active <= 1'b1;
+      abort_q.slots  <= abort_slots_i;
+    end else if (abort_finish) begin
+      abort_q <= '0;
+    end
+    lanes_idle_q <= rst_n && abort.active && !abort_finish && lanes_idle;
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      if (abort_start && !job[s].valid) assume (!abort_slots_i[s]);
+      if (abort_start && job[s].valid && !slot_quiet[s]) assume (abort_slots_i[s]);
+    end
+    if (abort.active) begin
+      if (col_valid_i) assume (abort.slots[col.slot]);
+      if (fill_req_valid_i) assume (abort.slots[fill_req_i.slot] && !lanes_idle);
+      if (close_valid_i) assume (abort.slots[close_i.slot] && !lanes_idle);
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (table_valid_i[l]) assume (abort.slots[table_i[l].slot] && !lanes_idle);
+      end
     end
   end
 
@@ -286,7 +387,9 @@ module ldg_formal_chan
   end
 
   always_comb begin
-    if (fill_wait_q) assume (fill_req_valid_i && fill_req_i == fill_req_last_q);
+    if (fill_wait_q && !abort.slots[fill_req_last_q.slot]) begin
+      assume (fill_req_valid_i && fill_req_i == fill_req_last_q);
+    end
     if (fill_req_valid_i) begin
       assume (32'(fill_req_i.bundle) < NB);
       assume (32'(fill_req_i.lane) < NumLanes);
@@ -323,7 +426,9 @@ module ldg_formal_chan
           table_i[l].bundle[IdxW-1:0] == watch_bundle && 32'(watch_row) == TABLE_ROW) begin
         table_wr[l].table_row[0][47:32] = Marker;
       end
-      if (table_wait_q[l]) assume (table_valid_i[l] && table_i[l] == table_last_q[l]);
+      if (table_wait_q[l] && !abort.slots[table_last_q[l].slot]) begin
+        assume (table_valid_i[l] && table_i[l] == table_last_q[l]);
+      end
       if (table_valid_i[l]) begin
         assume (32'(table_i[l].bundle) < NB);
         assume (seen_written_q[table_i[l].bundle[IdxW-1:0]]);
@@ -349,7 +454,44 @@ module ldg_formal_chan
   assign fill_expected = watch_live_q && fill.slot == watch_slot_q;
 
   always_comb begin
-    if (rst_n && fill_watched) assert (fill_marker == fill_expected);
+    if (rst_n && !Drain && fill_watched) assert (fill_marker == fill_expected);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Abort: nothing of an aborted slot leaves the buffer, the buffer reports idle only once no
+  // bundle of an aborted slot is taken, and it is idle within ChanDrain cycles of the lanes and
+  // the ingress going quiet
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned ChanDrain = 8;
+  localparam logic [1:0] BundleFree = 2'd0;
+
+  logic env_quiet;
+  logic [3:0] quiet_age_q;
+
+  assign env_quiet = lanes_idle && !(col_active_q && abort.slots[col_slot_q]) &&
+      !(col_valid_i && abort.slots[col.slot]);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n || !abort.active || !env_quiet) quiet_age_q <= '0;
+    else if (quiet_age_q != '1) quiet_age_q <= quiet_age_q + 4'd1;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (!(fill.valid && abort.slots[fill.slot]));
+      assert (!(written_valid && abort.slots[written.slot]));
+      assert (!(ready_valid && abort.slots[ready_event.slot]));
+      if (abort.active && chan_idle) begin
+        for (int unsigned b = 0; b < NB; b++) begin
+          assert (!(2'(u_chan_buf.u_state.state_q[b]) != BundleFree &&
+                    abort.slots[u_chan_buf.u_state.slot_q[b]]));
+        end
+      end
+      if (Drain && abort.active && env_quiet && 32'(quiet_age_q) >= ChanDrain) begin
+        assert (chan_idle);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -444,8 +586,13 @@ module ldg_formal_chan
        ROW_W'(u_chan_buf.read_q.column) == watch_row);
   assign read_marker = u_chan_buf.u_ram.rdata_o[47:32] != '0;
 
+  // These describe the design without an abort and are checked in the unbounded proof only
+  logic check_invariants;
+
+  assign check_invariants = rst_n && !AbortFree;
+
   always_comb begin
-    if (rst_n) begin
+    if (check_invariants) begin
       // Jobs and the watch
       for (int unsigned t = 0; t < NUM_SLOTS; t++) begin
         if (job[t].valid) assert (job[t].layers >= 1 && job[t].layers <= 16);
@@ -624,9 +771,35 @@ module ldg_formal_chan
   end
 
   always_comb begin
-    if (rst_n) begin
+    if (rst_n && !AbortFree) begin
       cover (fill_watched && fill_expected);
       cover (fill_watched && !fill_expected && watch_read_q);
+    end
+  end
+
+  // An abort frees a bundle its job had taken, after the abort a bundle is filled again, and a
+  // later job reads the watched entry after the watched job was aborted
+  logic freed_q;
+  logic abort_done_q;
+  logic watch_aborted_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      freed_q <= 1'b0;
+      abort_done_q <= 1'b0;
+      watch_aborted_q <= 1'b0;
+    end else begin
+      if (abort_start && watch_live_q && abort_slots_i[watch_slot_q]) watch_aborted_q <= 1'b1;
+      if ((u_chan_buf.release_slots & u_chan_buf.slot_busy) != '0) freed_q <= 1'b1;
+      if (abort_finish && freed_q) abort_done_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && AbortFree) begin
+      cover (abort_finish && freed_q);
+      cover (fill.valid && abort_done_q);
+      cover (fill_watched && !fill_expected && watch_aborted_q && !watch_live_q);
     end
   end
 

@@ -10,6 +10,8 @@ module ldg_formal_lane
     input  logic       clk_i,
     input  logic       rst_ni,
     input  job_slots_t job_i,
+    input  abort_t     abort_i,
+    output logic       abort_idle_o,
     input  pass_t      pass_i,
     input  logic       rx_push_i,
     input  column_t    rx_data_i,
@@ -78,7 +80,7 @@ module ldg_formal_lane
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .job_i          (job_i),
-      .abort_slots_i  ('0),
+      .abort_slots_i  (abort_i.slots),
       .empty_o        (result_empty),
       .drop_o         (result_drop),
       .table_i        ('0),
@@ -101,5 +103,17 @@ module ldg_formal_lane
       .result_ready_i (result_ready_i),
       .result_o       (result_o)
   );
+
+  // Abort idle as in the lane, without the preprocessing post-path and table write-back that
+  // this cut has no copy of
+  logic [StageDelta:0] tag_aborted;
+
+  always_comb begin
+    for (int unsigned k = 0; k <= StageDelta; k++) begin
+      tag_aborted[k] = tag[k].kind != PASS_NONE && abort_i.slots[tag[k].slot];
+    end
+  end
+
+  assign abort_idle_o = tag_aborted == '0 && result_empty && rx_empty && !rx_push_i;
 
 endmodule

@@ -25,13 +25,39 @@ module ldg_formal_order
     input logic          ready_valid_i,
 
     // Output side
-    input logic rel_ready_i
+    input logic rel_ready_i,
+
+    // Abort: its start, the slots it names, and its end once every unit is idle
+    input logic                 abort_go_i,
+    input logic [NUM_SLOTS-1:0] abort_slots_i,
+    input logic                 abort_end_i
 );
+
+  // The abort runs and the progress run are separate proofs of this harness. Without
+  // LDG_FORMAL_ABORT the abort is tied off, as in the unbounded proof. LDG_FORMAL_DRAIN checks
+  // the drain claims in place of the ordering claims, which are far cheaper for the solver and
+  // so reach a greater depth on their own.
+`ifdef LDG_FORMAL_ABORT
+  localparam bit AbortFree = 1'b1;
+`else
+  localparam bit AbortFree = 1'b0;
+`endif
+`ifdef LDG_FORMAL_DRAIN
+  localparam bit Drain = 1'b1;
+`else
+  localparam bit Drain = 1'b0;
+`endif
+`ifdef LDG_FORMAL_PROGRESS
+  localparam bit Progress = 1'b1;
+`else
+  localparam bit Progress = 1'b0;
+`endif
 
   localparam ldg_cfg_t CFG = LDG_CFG_FORMAL;
   localparam int unsigned NumLanes = CFG.num_lanes;
   localparam int unsigned Depth = CFG.reorder_depth;
   localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned IdxW = $clog2(Depth);
 
   // Reset in the first cycle
   logic rst_n = 1'b0;
@@ -68,6 +94,9 @@ module ldg_formal_order
   logic result_ready[NumLanes];
   release_t rel;
   logic rel_valid;
+  abort_t abort;
+  logic [NumLanes-1:0] lane_idle;
+  logic units_idle;
 
   always_comb begin
     re = '0;
@@ -80,7 +109,7 @@ module ldg_formal_order
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .job_i           (job),
-      .abort_i         ('0),
+      .abort_i         (abort),
       .abort_idle_o    (dispatch_idle),
       .re_i            (re),
       .re_valid_i      (re_valid_i),
@@ -112,6 +141,8 @@ module ldg_formal_order
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
         .job_i         (job),
+        .abort_i       (abort),
+        .abort_idle_o  (lane_idle[l]),
         .pass_i        (pass[l]),
         .rx_push_i     (rx_push[l]),
         .rx_data_i     (rx_data),
@@ -128,7 +159,7 @@ module ldg_formal_order
   ) u_reorder (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .abort_i     ('0),
+      .abort_i     (abort),
       .abort_idle_o(reorder_idle),
       .res_i       (result),
       .res_valid_i (result_valid),
@@ -151,10 +182,49 @@ module ldg_formal_order
   assign commit   = re_valid_i && re_ready;
   assign rel_fire = rel_valid && rel_ready_i;
 
-  // Jobs: legal parameters, stable while valid, cleared only once every RE of the job has
-  // been admitted and released
+  // Abort as the job engine drives it. It names every slot whose job is in flight (a job whose
+  // REs have all been admitted and released may be left out, as when its done meets the abort
+  // write), no job is loaded until it ends, and it ends only once every unit reports idle and
+  // the aborted jobs have left their slots.
+  abort_t abort_q;
+  logic abort_start;
+  logic abort_finish;
+  logic [NUM_SLOTS-1:0] job_valid;
   logic [NUM_SLOTS-1:0] spent_q;
   logic [NUM_SLOTS-1:0][CountW-1:0] slot_open_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) job_valid[s] = job[s].valid;
+  end
+
+  assign units_idle = dispatch_idle && reorder_idle && &lane_idle;
+  assign abort_start = AbortFree && rst_n && !abort_q.active && abort_go_i;
+  assign abort_finish = abort_q.active && abort_end_i && units_idle &&
+      (abort_q.slots & job_valid) == '0;
+  assign abort = AbortFree ? abort_q : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      abort_q <= '0;
+    end else if (abort_start) begin
+      abort_q.active <= 1'b1;
+      abort_q.slots  <= abort_slots_i;
+    end else if (abort_finish) begin
+      abort_q <= '0;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      if (abort_start && !job[s].valid) assume (!abort_slots_i[s]);
+      if (abort_start && job[s].valid && !(spent_q[s] && slot_open_q[s] == '0)) begin
+        assume (abort_slots_i[s]);
+      end
+    end
+  end
+
+  // Jobs: legal parameters, stable while valid, cleared only once every RE of the job has
+  // been admitted and released, or at any time while the job is being aborted
 
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
@@ -165,16 +235,19 @@ module ldg_formal_order
         spent_q[s] <= 1'b0;
         slot_open_q[s] <= '0;
       end else begin
-        if (!job[s].valid && job_load_i[s]) begin
+        if (!job[s].valid && job_load_i[s] && !abort.active && !abort_start) begin
           job[s] <= job_new_i[s];
           job[s].valid <= 1'b1;
           spent_q[s] <= 1'b0;
-        end else if (job[s].valid && job_clear_i[s] && spent_q[s] && slot_open_q[s] == '0) begin
+        end else if (job[s].valid && job_clear_i[s] &&
+                     ((spent_q[s] && slot_open_q[s] == '0) || abort.slots[s])) begin
           job[s].valid <= 1'b0;
         end
         if (meta_valid && meta.slot == SLOT_W'(s) && meta.last_of_job) spent_q[s] <= 1'b1;
-        slot_open_q[s] <= slot_open_q[s] + CountW'(meta_valid && meta.slot == SLOT_W'(s)) -
+        slot_open_q[s] <= slot_open_q[s] +
+            CountW'(meta_valid && meta.slot == SLOT_W'(s) && !abort.slots[s]) -
             CountW'(rel_fire && rel.slot == SLOT_W'(s));
+        if (abort_start && abort_slots_i[s]) slot_open_q[s] <= '0;
       end
     end
   end
@@ -191,7 +264,8 @@ module ldg_formal_order
     end
   end
 
-  // Written events wait for the dispatcher, and every event names a bundle of the buffer
+  // Written events wait for the dispatcher, and every event names a bundle of the buffer. The
+  // buffer withdraws and withholds the events of aborted slots.
   bundle_event_t written_last_q;
   logic written_wait_q;
 
@@ -201,12 +275,26 @@ module ldg_formal_order
   end
 
   always_comb begin
-    if (written_wait_q) assume (written_valid_i && written_i == written_last_q);
+    if (written_wait_q && !abort.slots[written_last_q.slot]) begin
+      assume (written_valid_i && written_i == written_last_q);
+    end
     assume (32'(written_i.bundle) < CFG.num_bundles);
     assume (32'(ready_i.bundle) < CFG.num_bundles);
+    assume (!(written_valid_i && abort.slots[written_i.slot]));
+    assume (!(ready_valid_i && abort.slots[ready_i.slot]));
+    // With the abort free, events name a job that has not taken its last RE. Every bundle of a
+    // job is READY before its REs are admitted, so the buffer sends no later event, and a unit
+    // then holds nothing of a slot that an abort leaves out.
+    if (AbortFree && written_valid_i) begin
+      assume (job[written_i.slot].valid && !spent_q[written_i.slot]);
+    end
+    if (AbortFree && ready_valid_i) begin
+      assume (job[ready_i.slot].valid && !spent_q[ready_i.slot]);
+    end
   end
 
-  // Fills: each accepted request sends its last row at some later cycle
+  // Fills: each accepted request sends its last row at some later cycle. The buffer drops the
+  // fills of aborted slots.
   logic fill_pending_q;
   fill_req_t fill_held_q;
 
@@ -217,16 +305,16 @@ module ldg_formal_order
       fill_pending_q <= 1'b0;
       fill_held_q <= '0;
     end else if (fill_req_valid && fill_req_ready) begin
-      fill_pending_q <= 1'b1;
+      fill_pending_q <= !abort.slots[fill_req.slot];
       fill_held_q <= fill_req;
-    end else if (fill_go_i) begin
+    end else if (fill_go_i || abort.slots[fill_held_q.slot]) begin
       fill_pending_q <= 1'b0;
     end
   end
 
   always_comb begin
     fill = '0;
-    fill.valid = fill_pending_q && fill_go_i;
+    fill.valid = fill_pending_q && fill_go_i && !abort.slots[fill_held_q.slot];
     fill.last = 1'b1;
     fill.lane = fill_held_q.lane;
     fill.quarter = fill_held_q.quarter;
@@ -272,30 +360,120 @@ module ldg_formal_order
         watch_q <= WATCH_INSIDE;
         ahead_q <= open_q - CountW'(rel_fire);
       end
+      // Every RE in flight at an abort belongs to an aborted slot and is dropped, the marked
+      // one too, which must then never come out
+      if (abort_start) begin
+        open_q <= '0;
+        if (watch_q == WATCH_INSIDE || (commit && re_marker_i)) watch_q <= WATCH_AFTER;
+      end
     end
   end
 
   always_comb begin
-    if (rst_n && rel_fire) begin
+    if (rst_n && !Drain && rel_fire) begin
       // The marked RE comes out exactly when every RE admitted before it has come out
       assert (marker_out == (watch_q == WATCH_INSIDE && ahead_q == '0));
     end
     // Never more in flight than the reorder buffer holds
-    if (rst_n) assert (32'(open_q) <= Depth);
+    if (rst_n && !Drain) assert (32'(open_q) <= Depth);
   end
 
   // ---------------------------------------------------------------------------
-  // Invariants that make the proof inductive. Each one is proved like the property.
+  // Abort: nothing is admitted or released while it runs, and once every unit is idle each
+  // credit is home and the reorder buffer's head has caught up with the next sequence number
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    if (rst_n && abort.active && !Drain) begin
+      assert (!commit);
+      assert (!rel_fire);
+      assert (!(rel_valid && abort.slots[rel.slot]));
+    end
+    if (rst_n && abort.active && Drain) begin
+      if (units_idle) begin
+        assert (32'(u_dispatch.u_admit.credit_cnt_q) == Depth);
+        assert (credit == '0);
+        assert (u_reorder.head_q == u_dispatch.u_admit.next_seq_q[IdxW-1:0]);
+        assert (u_reorder.admitted_q == '0 && u_reorder.written_q == '0);
+        assert (u_reorder.out_cnt_q == '0 && !u_reorder.read_valid_q);
+      end
+    end
+  end
+
+  // Every unit is idle within DrainBound cycles of the abort's first cycle. Each aborted context
+  // retires in its phase within one loop turn, a pass already in the tags leaves them in 12
+  // cycles and its result leaves the FIFO right after, and the reorder buffer skips two entries
+  // a cycle, so one loop turn and a few cycles for the registered idle flags are enough.
+  localparam int unsigned DrainBound = LOOP_STAGES + 4;
+
+  logic [7:0] abort_age_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n || !abort.active) abort_age_q <= '0;
+    else if (abort_age_q != '1) abort_age_q <= abort_age_q + 8'd1;
+  end
+
+  always_comb begin
+    if (rst_n && abort.active && Drain && 32'(abort_age_q) >= DrainBound) assert (units_idle);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Progress: with release stalled at most StallLimit cycles at a time and every fill request
+  // taken and its last row sent within FillLimit cycles, the marked RE leaves within
+  // ReleaseBound cycles of its admission. The bound is the admission bound, one loop turn per
+  // pass of the longest job and three more (norm pass, emit retry, phase wait), and a release
+  // of every older entry with the longest stall.
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned StallLimit = 4;
+  localparam int unsigned FillLimit = 8;
+  localparam int unsigned ReleaseBound = CFG.admission_bound +
+      LOOP_STAGES * (MAX_LAYERS * MAX_ITER + 3) + Depth * (StallLimit + 1) + 32;
+
+  logic [ 3:0] stall_q;
+  logic [ 3:0] fill_wait_q;
+  logic [ 3:0] fill_age_q;
+  logic [11:0] watch_age_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      stall_q <= '0;
+      fill_wait_q <= '0;
+      fill_age_q <= '0;
+      watch_age_q <= '0;
+    end else begin
+      stall_q <= (rel_valid && !rel_ready_i) ? stall_q + 4'd1 : '0;
+      fill_wait_q <= (fill_req_valid && !fill_req_ready) ? fill_wait_q + 4'd1 : '0;
+      fill_age_q <= (fill_pending_q && !fill_go_i) ? fill_age_q + 4'd1 : '0;
+      if (watch_q == WATCH_INSIDE && watch_age_q != '1) watch_age_q <= watch_age_q + 12'd1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && Progress) begin
+      if (rel_valid && 32'(stall_q) >= StallLimit) assume (rel_ready_i);
+      if (fill_req_valid && 32'(fill_wait_q) >= FillLimit) assume (fill_ready_i);
+      if (fill_pending_q && 32'(fill_age_q) >= FillLimit) assume (fill_go_i);
+      if (watch_q == WATCH_INSIDE) assert (32'(watch_age_q) <= ReleaseBound);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invariants that make the proof inductive. Each one is proved like the property. They
+  // describe the design without an abort and are checked in the unbounded proof only.
   // An RE is known by its sequence number. Between admission and the write into the reorder
   // buffer it sits in exactly one place: a context sequencer's queue, a context, the pass
   // register, a stage of the pass tags (its emitting pass) or a result FIFO. Every copy of the
   // marker bit on the way equals mark(seq).
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned IdxW = $clog2(Depth);
   localparam int unsigned NumCtx = CFG.num_contexts;
   localparam int unsigned Stages = 12;
   localparam int unsigned Places = 2 + NumCtx + 1 + Stages + 2;
+
+  logic check_invariants;
+
+  assign check_invariants = rst_n && !AbortFree && !Progress;
 
   logic [IdxW-1:0] watch_seq_q;
 
@@ -401,7 +579,7 @@ module ldg_formal_order
     end
 
     always_comb begin
-      if (rst_n) begin
+      if (check_invariants) begin
         // Pointers and counts
         assert (queue_count <= 2'd2);
         assert (u_dispatch.gen_lane[l].u_ctx_seq.queue_wr_q == (queue_read ^ queue_count[0]));
@@ -484,7 +662,7 @@ module ldg_formal_order
   end
 
   always_comb begin
-    if (rst_n) begin
+    if (check_invariants) begin
       for (int unsigned t = 0; t < NUM_SLOTS; t++) begin
         assert (job[t].layers >= 1 && job[t].layers <= 16);
         assert (job[t].iterations >= 1 && job[t].iterations <= 8);
@@ -545,7 +723,29 @@ module ldg_formal_order
   end
 
   always_comb begin
-    if (rst_n) cover (rel_fire && marker_out && behind_q);
+    if (rst_n && !AbortFree) cover (rel_fire && marker_out && behind_q);
+  end
+
+  // An abort drops REs in flight and ends, and an RE admitted after it is released
+  logic dropped_q;
+  logic abort_done_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      dropped_q <= 1'b0;
+      abort_done_q <= 1'b0;
+    end else begin
+      if (abort_start && open_q != '0) dropped_q <= 1'b1;
+      if (abort_finish && dropped_q) abort_done_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && AbortFree) begin
+      cover (abort_start && open_q != '0);
+      cover (abort_finish && dropped_q);
+      cover (rel_fire && abort_done_q);
+    end
   end
 
 endmodule

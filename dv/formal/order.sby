@@ -2,22 +2,44 @@
 kind
 cover
 bmc
+abort
+drain
+abort_cover
+progress
 
 [options]
 kind: mode prove
 kind: depth 2
 cover: mode cover
+cover: depth 90
 bmc: mode bmc
 bmc: depth 60
-cover: depth 90
+abort: mode bmc
+abort: depth 36
+drain: mode bmc
+drain: depth 32
+abort_cover: mode cover
+abort_cover: depth 40
+progress: mode bmc
+progress: depth 40
 
 [engines]
 kind: smtbmc bitwuzla
 cover: smtbmc yices
 bmc: smtbmc yices
+abort: abc bmc3
+drain: abc bmc3
+abort_cover: smtbmc yices
+progress: abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -f order.f --top ldg_formal_order
+kind: read_slang -D SYNTHESIS -f order.f --top ldg_formal_order
+cover: read_slang -D SYNTHESIS -f order.f --top ldg_formal_order
+bmc: read_slang -D SYNTHESIS -f order.f --top ldg_formal_order
+abort: read_slang -D SYNTHESIS -D LDG_FORMAL_ABORT -f order.f --top ldg_formal_order
+drain: read_slang -D SYNTHESIS -D LDG_FORMAL_ABORT -D LDG_FORMAL_DRAIN -f order.f --top ldg_formal_order
+abort_cover: read_slang -D SYNTHESIS -D LDG_FORMAL_ABORT -f order.f --top ldg_formal_order
+progress: read_slang -D SYNTHESIS -D LDG_FORMAL_PROGRESS -f order.f --top ldg_formal_order
 prep -top ldg_formal_order
 flatten
 opt -full

@@ -36,21 +36,21 @@ for item in "$@"; do
   seconds=$(cat "$build_dir/${proof}_${task}.seconds" 2>/dev/null || echo "?")
   status=$(awk '{print $1}' "$work/status" 2>/dev/null)
   engine=$(sed -n 's/.*summary: engine_0 (\([^)]*\)).*/\1/p' "$log" | head -n 1)
-  case $task in
-    pdr)
-      frames=$(grep -E '^[0-9]+ :' "$work/engine_0/logfile.txt" 2>/dev/null | tail -n 1 |
-        awk '{print $1}')
-      depth="unbounded, invariant found at frame ${frames:-?}"
-      ;;
-    kind)
-      depth="unbounded, induction depth $(sed -n 's/^kind: depth //p' "$here/$proof.sby")"
+  mode=$(sed -n "s/^$task: mode //p" "$here/$proof.sby")
+  depth_set=$(sed -n "s/^$task: depth //p" "$here/$proof.sby")
+  case $mode in
+    prove)
+      depth="unbounded, induction depth $depth_set"
       ;;
     bmc)
-      depth="bounded, depth $(sed -n 's/^bmc: depth //p' "$here/$proof.sby")"
+      depth="bounded, depth $depth_set"
       ;;
     cover)
       reached=$(grep -c 'Reached cover statement' "$log")
-      depth="cover points reached: ${reached}, within depth $(sed -n 's/^cover: depth //p' "$here/$proof.sby")"
+      depth="cover points reached: ${reached}, within depth $depth_set"
+      ;;
+    *)
+      depth="no mode"
       ;;
   esac
   if [ "$status" = PASS ]; then

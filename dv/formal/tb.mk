@@ -1,7 +1,15 @@
 # Formal proofs at LDG_CFG_FORMAL
 FORMAL_JOBS ?= 3
-FORMAL_TASKS := order:kind chan:kind order:cover chan:cover
+# The longest runs go first, because three run at a time
+FORMAL_TASKS := order:drain order:kind order:cover chan:cover order:abort chan:kind \
+  order:abort_cover chan:abort chan:drain chan:abort_cover
 
-.PHONY: formal
+.PHONY: formal formal-sva
 formal:
 	@dv/formal/run_proofs.sh $(BUILD_DIR)/formal $(FORMAL_JOBS) $(FORMAL_TASKS)
+
+# The simulation form of the proved properties, in the unit testbenches at the proof size
+formal-sva:
+	$(call run_tb,formal-sva-dispatch,dv/dispatch/tb_small.f)
+	$(call run_tb,formal-sva-reorder,dv/reorder/tb_small.f)
+	$(call run_tb,formal-sva-chan-buf,dv/chan_buf/tb_small.f)

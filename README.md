@@ -71,7 +71,7 @@ targets.
 | `make lint` | Verilator `-Wall` and slang on every shipped build, and the generated tables against their generator |
 | `make test` | every unit testbench and the top-level cases of group `ci`, from random initial state with assertions and coverage counting on. The top-level testbench is built once. Cases in `dv/top/known_failing.txt` do not fail the target |
 | `make elab` | Yosys reads the whole design with the macros as black boxes and fails on a latch, a combinational loop or an undriven or multiply driven net |
-| `make formal` | SymbiYosys proves at two lanes and four contexts that no RE is lost, duplicated or reordered, and that no channel-buffer row is read by a job that did not write it (`dv/formal/README.md`) |
+| `make formal` | SymbiYosys proves at two lanes and four contexts that no RE is lost, duplicated or reordered, and that no channel-buffer row is read by a job that did not write it, then checks the same claims and the abort drain with the abort free, as bounded proofs (`dv/formal/README.md`) |
 | `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs, never part of the design) to a copy of the design and runs the unit test that must catch it |
 | `make coverage` | merges the tests' coverage files and fails below 90% of the lines or branches of `rtl/`, or when a cover point of `doc/test_plan.rst` is never hit. Exclusions and their reasons are in `dv/cover/exclusions.tsv` |
 
@@ -94,7 +94,7 @@ CI leaves the long runs to these targets, which are run by hand:
 | uncoded BER gap to float64 coordinate descent at 10^-2, 64 x 8 Rayleigh, 16- and 64-QAM, MMSE and box, from the LLR signs that left the RTL | <= 0.2 dB | 0.00 dB in all four cases (10,080 REs per point) | `make accuracy` |
 | precoded vectors from the RTL against the float64 precoder, same iteration count | <= -40 dB | -63.0 dB mean, -57.7 dB worst vector | `make accuracy` |
 | line and branch coverage of `rtl/` over the unit and top-level tests | >= 90% each | 97.2% lines, 98.0% branches, 44 of 44 cover points | `make coverage` |
-| ordering and channel ownership at two lanes and four contexts | proved | both proved by induction (depths 2 and 8) | `make formal` |
+| ordering and channel ownership at two lanes and four contexts | proved | both proved by induction (depths 2 and 8) with abort inactive. With the abort free, bounded to depth 36 (ordering) and 16 (ownership), and the drain to depths 32 and 22 | `make formal` |
 | planted faults | 30, at most two waived | 28 killed, 2 waived | `make mutants` |
 
 Throughput and worst latency against bundle size at the same point
@@ -203,9 +203,13 @@ for these checks was synthesized before its abort logic was added.
   index one past a fixed-size vector. Under the language standard both may
   be equivalent, and their eqy proofs did not finish in 600 s
   (`dv/mutants/README.md`).
-- The formal proofs hold with abort inactive, and the ordering proof is a
-  safety property, so a hang is caught only by the simulation watchdogs
-  and the admission-bound assertion.
+- With the abort free, the ordering, ownership and drain claims are
+  bounded proofs (depths 36, 16, 32 and 22), because the induction
+  invariants describe the design without an abort. The progress property
+  (an admitted RE leaves within 2,368 cycles at the proof size) is written
+  in the ordering harness but not proved, because a bounded run checks
+  nothing below that depth. Simulation checks it through the reorder
+  buffer's release bound, the admission-bound assertion and the watchdogs.
 - Verilator 5.052 never counts a branch that ends in `return`, so the
   helper functions in `ldg_pkg` and the saturating helpers of the lane
   show uncovered branches although every test takes them. They are

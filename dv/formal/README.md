@@ -8,10 +8,22 @@ four contexts, eight bundles, a reorder depth of 16, two-entry rx queues and res
 | `order` | No RE is lost, duplicated or reordered between admission and release, across lanes and contexts. | `ldg_dispatch` with all its submodules (`ldg_dispatch_admit`, `ldg_dispatch_fillq`, `ldg_dispatch_quarters`, one `ldg_ctx_seq` per lane), per lane `ldg_lane_tags`, `ldg_lane_rx_queue` and `ldg_lane_result` (with `ldg_lane_fifo`), and `ldg_reorder` |
 | `chan` | No channel-buffer entry is overwritten while its job still reads it. | `ldg_chan_buf` with `ldg_chan_state` |
 
-`make formal BUILD_DIR=...` runs both proofs and a cover check of each harness, and prints one
-line per run with its result, engine, depth and time. Any failed, errored or undecided run fails
-the target. `make formal-sva` builds the dispatcher, reorder-buffer and channel-buffer
-testbenches at the proof size with the simulation form of the properties bound in (see below).
+Each harness is also run with the abort free (define `LDG_FORMAL_ABORT`), where the claims are
+extended to the abort as described below, and the ordering harness carries a bounded-response
+property (define `LDG_FORMAL_PROGRESS`).
+
+`make formal BUILD_DIR=...` runs the tasks below and prints one line per run with its result,
+engine, depth and time. Any failed, errored or undecided run fails the target. `make formal-sva`
+builds the dispatcher, reorder-buffer and channel-buffer testbenches at the proof size with the
+simulation form of the properties bound in (see below).
+
+| task | what it shows | kind of result |
+| --- | --- | --- |
+| `order:kind`, `chan:kind` | the claims with the abort inactive | unbounded, by k-induction |
+| `order:cover`, `chan:cover` | the claims with the abort inactive are not vacuous | cover |
+| `order:abort`, `chan:abort` | the ordering and ownership claims with the abort free | bounded (depth in the table below) |
+| `order:drain`, `chan:drain` | the drain claims with the abort free | bounded (depth in the table below) |
+| `order:abort_cover`, `chan:abort_cover` | the abort runs reach an abort, its end and traffic after it | cover |
 
 ## Ordering
 
@@ -25,9 +37,11 @@ admitted RE for every n: nothing is lost, duplicated or reordered.
 The lane's data path is cut to what carries an RE's identity. `ldg_formal_lane.sv` keeps the
 product's pass tags, rx queue and result path and replaces the residual loop and the z/v store
 with one marker bit per context, written by the first pass from the rx queue head and read by
-the emitting pass, as the real lane keys RE data by context. The RAM wrapper `ldg_ram_1r1w` is
-replaced by `ldg_formal_ram_1r1w.sv`, which stores bit 0 exactly and returns free values for the
-other bits. Only bit 0 (the marker) is observed, so the free bits can only add behaviours.
+the emitting pass, as the real lane keys RE data by context. Its abort idle is the lane's own
+expression without the preprocessing post-path and table write-back, which the cut does not
+have. The RAM wrapper `ldg_ram_1r1w` is replaced by `ldg_formal_ram_1r1w.sv`, which stores
+bit 0 exactly and returns free values for the other bits. Only bit 0 (the marker) is observed,
+so the free bits can only add behaviours.
 
 Environment rules (assumptions):
 
@@ -58,29 +72,95 @@ watched job reading stale data, fails the check. The RAM wrapper `ldg_ram_1p` is
 `ldg_formal_ram_1p.sv`, which keeps the watched row exactly and returns free data for every
 other read. That covers every behaviour of the real array.
 
+## Abort
+
+With `LDG_FORMAL_ABORT` both harnesses drive `abort_i` as the job engine does. An abort may
+start in any cycle. It names every slot whose job is in flight, and it may leave out a job all
+of whose work is done (as when that job's done meets the abort write). No job is loaded from the
+abort's first cycle until its end. An aborted job may leave its slot at any cycle of the abort.
+The abort ends, at a free cycle, only once every unit in the harness reports `abort_idle_o` and
+every aborted job has left its slot. The units' inputs follow the abort contract: the buffer
+withdraws and withholds the fills and events of aborted slots, and in the channel harness
+nothing arrives for a slot that is not aborted, an offered column, fill request or table
+write-back of an aborted slot may be withdrawn, and `abort_lanes_idle_i` rises at a free cycle
+and then stays high, after which no fill request, close or table write-back arrives. In the
+ordering harness, written and ready events name a job that has not taken its last RE, because
+every bundle of a job is READY before its REs are admitted. Without that rule a written event
+for a slot with no job could leave a fill request that no abort names at the head of the
+dispatcher's queue, which the contract excludes.
+
+The claims with the abort free, split into two runs per harness because the solver handles
+them at very different depths (define `LDG_FORMAL_DRAIN` selects the second group):
+
+| task | claim |
+| --- | --- |
+| `order:abort` | Every RE in flight at the abort is dropped, and the marked one, if it is among them, never comes out. Every RE admitted after the abort is released in order as before, so the sequence numbers and credits are consistent again. No RE is admitted or released while the abort runs. |
+| `order:drain` | Once every unit is idle, the dispatcher holds all 16 credits, the reorder buffer holds no entry and its head equals the next sequence number. Every unit is idle within `DrainBound` = `LOOP_STAGES` + 4 = 20 cycles of the abort's first cycle. |
+| `chan:abort` | The watched-entry check holds unchanged, so no entry is overwritten while a job that is not aborted still reads it, and a job after the abort never reads an aborted job's data. No fill row, written event or ready event of an aborted slot leaves the buffer. While the buffer reports `abort_idle_o` during an abort, no bundle is held by an aborted slot. |
+| `chan:drain` | The last three claims of `chan:abort`, and the buffer is idle within `ChanDrain` = 8 cycles of the lanes reporting idle with no column of an aborted slot arriving or half sent. |
+
+The helper invariants below describe the design without an abort and are not checked in the
+abort runs, so the abort runs are bounded proofs. The drain bounds are checked only for aborts
+whose bound ends inside the depth: at `order:drain` depth 32, for aborts whose first cycle is
+at most 11, and at `chan:drain` depth 22, for aborts whose lanes and ingress are quiet by
+cycle 13.
+
+The cover runs show what the depths reach. In `order:abort_cover`, an abort drops REs in flight
+(step 6) and ends (step 9), and an RE admitted after it is released (step 34), so `order:abort`
+at depth 36 sees the first releases after an abort and no later ones. In `chan:abort_cover`, an
+abort frees a bundle its job had taken and ends (step 5), a later job reads the watched entry
+after the watched job was aborted (step 11), and a freed bundle is filled again (step 13), all
+inside the depth of `chan:abort`.
+
+## Progress
+
+With `LDG_FORMAL_PROGRESS` the ordering harness assumes that a release is stalled for at most
+`StallLimit` = 4 cycles at a time, and that a fill request is taken and its last row sent within
+`FillLimit` = 8 cycles each. It then claims that the marked RE leaves within `ReleaseBound`
+cycles of its admission. The bound is the admission bound (160 at `LDG_CFG_FORMAL`), one loop
+turn of `LOOP_STAGES` = 16 cycles for each of the 128 passes of the longest job and three more
+(the downlink norm pass, one emit retry and the wait for the context's phase), a release of each
+of the 16 older entries with the longest stall, and 32 cycles for the pipeline stages between:
+160 + 16 x 131 + 16 x 5 + 32 = 2368 cycles.
+
+This property is not proved. k-induction does not close without invariants that bound an RE's
+age by its place in the pipeline, and a bounded run checks nothing below depth 2368, while the
+bounded runs of this harness reach a few tens of steps in ten minutes (`order:abort` reaches 36).
+The task `order:progress` is therefore not part of `make formal`. The same property runs in
+simulation in `ldg_reorder` (see below).
+
 ## Engines and depth
 
-Both proofs are unbounded, by k-induction with smtbmc (bitwuzla for `order`, yices for `chan`).
-Each harness carries helper
-invariants (the section "Invariants that make the proof inductive") that tie the harness's view
-to the design's state. They are assertions too, so the induction proves them along with the
-property.
+The abort-free proofs are unbounded, by k-induction with smtbmc (bitwuzla for `order`, yices for
+`chan`). Each harness carries helper invariants (the section "Invariants that make the proof
+inductive") that tie the harness's view to the design's state. They are assertions too, so the
+induction proves them along with the property.
 
-| proof | induction depth | main invariants |
-| --- | --- | --- |
-| `order` | 2 | every RE between admission and the reorder write sits in exactly one place (queue entry, context, pass register, emitting pass stage or FIFO entry), context passes run in their phase, credits add up, and every copy of the marker equals "this is the marked RE" |
-| `chan` | 8 | pending fill counts, bundle states against the dispatcher's view, the column writer against the channel stream, and the watched row holding the marker exactly when its bundle's job is the watched one |
+| task | engine | depth | main invariants |
+| --- | --- | --- | --- |
+| `order:kind` | smtbmc bitwuzla | unbounded, induction depth 2 | every RE between admission and the reorder write sits in exactly one place (queue entry, context, pass register, emitting pass stage or FIFO entry), context passes run in their phase, credits add up, and every copy of the marker equals "this is the marked RE" |
+| `chan:kind` | smtbmc yices | unbounded, induction depth 8 | pending fill counts, bundle states against the dispatcher's view, the column writer against the channel stream, and the watched row holding the marker exactly when its bundle's job is the watched one |
+| `order:abort` | abc bmc3 | bounded, depth 36 | none |
+| `order:drain` | abc bmc3 | bounded, depth 32 | none |
+| `chan:abort` | abc bmc3 | bounded, depth 16 | none |
+| `chan:drain` | abc bmc3 | bounded, depth 22 | none |
+
+The abort runs stop at these depths because of run time. Each slows from seconds per step to
+minutes per step near its depth: `order:abort` took more than three minutes for step 36 alone,
+`order:drain` four minutes for step 32, `chan:abort` did not finish step 16 in ten minutes, and
+`chan:drain` took two minutes for step 22.
 
 The cover runs show that the checks are not vacuous: the marked RE is released behind an RE
 admitted before it, the watched job reads its entry, and a later job reads the same entry again.
 
 ## Limits
 
-* `abort_i` is tied to zero (and `abort_lanes_idle_i` to one), so both proofs hold with the
-  abort inactive only.
-* The ordering proof is a safety property. An RE that never comes out while nothing behind it
-  comes out either (a hang) does not fail it. Progress is checked in simulation by the
-  dispatcher's admission-bound assertion and the testbench watchdogs.
+* The abort claims are bounded (depths above). An unbounded proof needs the helper invariants
+  extended to the states of an abort in progress (entries skipped in the reorder buffer while
+  their lane copies drain, bundles freed while the harness still counts their fills).
+* The progress property is not proved (see Progress). Progress is checked in simulation by the
+  dispatcher's admission-bound assertion, the reorder buffer's release bound and the testbench
+  watchdogs.
 * The lane's arithmetic and the RAM macro tiling are outside both proofs, as described above.
 
 Each `.sby` file also has a `bmc` task, which is useful on a planted fault: it reports a
@@ -94,6 +174,11 @@ Verilator test:
 
 | module | checks |
 | --- | --- |
-| `ldg_dispatch` | each lane's first passes take the REs in the order they were pushed into its rx queue |
-| `ldg_reorder` | every admitted RE gets exactly one result, and each release is the oldest RE still held (REs of an aborted slot excepted) with the result its lane delivered |
-| `ldg_chan_buf` | every row a fill reads was last written by the fill's own job |
+| `ldg_dispatch` | each lane's first passes take the REs in the order they were pushed into its rx queue; no RE is admitted during an abort; by the abort's end every credit an RE of an aborted slot took has come back; the dispatcher's own drain takes at most four loop turns |
+| `ldg_reorder` | every admitted RE gets exactly one result, and each release is the oldest RE still held (REs of an aborted slot excepted) with the result its lane delivered; no release of an aborted slot; no entry of an aborted slot is left at the abort's end; when every entry held at the abort belongs to an aborted slot, the buffer is idle within `Depth` / 2 + 4 cycles; an RE that is not aborted is released within `ReleaseBound` cycles of admission unless a release stalled for more than `StallLimit` cycles in a row while it was held |
+| `ldg_chan_buf` | every row a fill reads was last written by the fill's own job; no fill row or event of an aborted slot; every bundle of an aborted slot is FREE at the abort's end; the buffer is idle within `ChanDrain` cycles once the lanes are idle and no column of an aborted slot arrives |
+
+The release bound in `ldg_reorder` uses the same formula as the progress property, with the
+unit's own depth, so at full size it is 160 + 16 x 131 + 256 x 5 + 32 = 3568 cycles. The
+reorder buffer does not see the fills, so in simulation the bound holds under the testbench's
+own fill latency.
