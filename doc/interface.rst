@@ -320,7 +320,8 @@ access phase outside reset.
    * - 0x000
      - ID
      - RO
-     - 0x4C440100
+     - 0x4C440100. [31:16] 0x4C44 ("LD"), [15:8] major version (1),
+       [7:0] minor version (0)
    * - 0x004
      - CONFIG
      - RO

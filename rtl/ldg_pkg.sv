@@ -630,7 +630,11 @@ package ldg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_JOBS_DONE = 12'h048;
   localparam logic [APB_ADDR_W-1:0] REG_BIT_ORDER = 12'h100;  // 8 words
 
-  localparam logic [31:0] LDG_ID_VALUE = 32'h4C44_0100;
+  // ID: "LD" and the release, 1.0
+  localparam logic [15:0] LDG_ID_MAGIC = 16'h4C44;
+  localparam logic [7:0] LDG_VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] LDG_VERSION_MINOR = 8'd0;
+  localparam logic [31:0] LDG_ID_VALUE = {LDG_ID_MAGIC, LDG_VERSION_MAJOR, LDG_VERSION_MINOR};
 
   localparam int unsigned CTRL_ENABLE = 0;
   localparam int unsigned CTRL_ABORT = 1;

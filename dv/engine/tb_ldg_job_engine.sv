@@ -11,6 +11,8 @@ module tb_ldg_job_engine;
   localparam int unsigned WatchdogCycles = 400000;
   localparam logic [63:0] DescBase = 64'h0000_0001_0000_1000;
   localparam logic [63:0] CplBase = 64'h0000_0002_0004_0000;
+  // ID register value of release 1.0, as the specification gives it
+  localparam logic [31:0] SpecId = 32'h4C44_0100;
   localparam int unsigned SplitReset = 144;
   localparam int unsigned CycleSlack = 0;
 
@@ -1041,7 +1043,7 @@ module tb_ldg_job_engine;
     // The engine sees the synchronized reset, so the access completes at the first edge after it
     rst_n <= 1'b1;
     @(posedge clk);
-    check(apb_rsp.pready && apb_rsp.prdata == LDG_ID_VALUE && !apb_rsp.pslverr,
+    check(apb_rsp.pready && apb_rsp.prdata == SpecId && !apb_rsp.pslverr,
           "access held over reset not completed at the first edge after it");
     apb_psel <= 1'b0;
     apb_penable <= 1'b0;
@@ -1049,7 +1051,7 @@ module tb_ldg_job_engine;
     reset_block();
 
     // Reset values
-    expect_reg(REG_ID, LDG_ID_VALUE, "ID");
+    expect_reg(REG_ID, SpecId, "ID");
     expect_reg(REG_CONFIG, {11'd288, 5'd16, 7'd64, 5'd16, 4'd8}, "CONFIG");
     expect_reg(REG_CTRL, 0, "CTRL reset");
     expect_reg(REG_STATUS, 0, "STATUS reset");
@@ -1080,7 +1082,7 @@ module tb_ldg_job_engine;
     end
     apb_transfer(1'b1, REG_ID, 32'h1234_5678, 4'hF, rdata, slverr);
     check(!slverr, "write of a read-only register answered with PSLVERR");
-    expect_reg(REG_ID, LDG_ID_VALUE, "ID after a write");
+    expect_reg(REG_ID, SpecId, "ID after a write");
 
     // Field widths, masks and byte strobes
     apb_write(REG_DESC_BASE_LO, 32'hFFFF_FFFF);

@@ -1005,7 +1005,7 @@ module tb_ldg_top;
       5'(CFG.num_contexts),
       4'(CFG.num_lanes)
     };
-    reg_expect(REG_ID, LDG_ID_VALUE, "ID");
+    reg_expect(REG_ID, 32'h4C44_0100, "ID");
     reg_expect(REG_CONFIG, config_value, "CONFIG");
     reg_expect(REG_STATUS, 32'd0, "STATUS after reset");
     reg_expect(REG_SPLIT, 32'd144, "SPLIT after reset");

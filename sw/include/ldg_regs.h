@@ -27,7 +27,10 @@
 #define LDG_REG_JOBS_DONE     0x048u
 #define LDG_REG_BIT_ORDER(n)  (0x100u + 4u * (n)) /* n = 0..7 */
 
-#define LDG_ID_VALUE 0x4C440100u
+#define LDG_ID_VALUE 0x4C440100u /* release 1.0 */
+#define LDG_ID_MAGIC(v)         (((v) >> 16) & 0xFFFFu) /* 0x4C44, "LD" */
+#define LDG_ID_VERSION_MAJOR(v) (((v) >> 8) & 0xFFu)
+#define LDG_ID_VERSION_MINOR(v) ((v) & 0xFFu)
 
 /* CONFIG */
 #define LDG_CONFIG_LANES(v)        ((v) & 0xFu)
