@@ -30,7 +30,8 @@ set report [open $::env(REPORT) w]
 proc unit_of {name} {
   set name [string map {\\ ""} $name]
   foreach unit $::env(UNITS) {
-    if {[string first "$unit/" $name] == 0 || $name eq $unit} {
+    if {[string first "$unit/" $name] == 0 || [string first "$unit." $name] == 0 ||
+        $name eq $unit} {
       return $unit
     }
   }
