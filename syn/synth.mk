@@ -15,9 +15,10 @@ synth:
 	@mkdir -p $(SYNTH_DIR)
 	SYNTH_ONLY=1 syn/run.sh ldg_top $(SYNTH_DIR)/top ldg_lane > $(SYNTH_DIR)/top.log 2>&1 & \
 	top=$$!; \
-	UNITS="$(SYNTH_LANE_PARTS)" MODEL=$(SYNTH_DIR)/lane/ldg_lane \
-	  syn/run.sh ldg_lane $(SYNTH_DIR)/lane; \
-	wait $$top || { tail -20 $(SYNTH_DIR)/top.log; exit 1; }
+	lane=0; UNITS="$(SYNTH_LANE_PARTS)" MODEL=$(SYNTH_DIR)/lane/ldg_lane \
+	  syn/run.sh ldg_lane $(SYNTH_DIR)/lane || lane=$$?; \
+	wait $$top || { tail -20 $(SYNTH_DIR)/top.log; exit 1; }; \
+	exit $$lane
 	UNITS="$(SYNTH_TOP_UNITS)" MODELS=$(SYNTH_DIR)/lane/ldg_lane \
 	  syn/run.sh ldg_top $(SYNTH_DIR)/top ldg_lane
 	$(MAKE) --no-print-directory synth-report
