@@ -29,6 +29,12 @@ wc_libs=$(value WC_LIB_FILES)
 bc_libs=$(value BC_LIB_FILES)
 lefs="$(value TECH_LEF) $(value SC_LEF) $(value ADDITIONAL_LEFS)"
 netlists=$results/1_2_yosys.v
+# The STA's Verilog reader takes no parameters on an instance, so they are dropped from the
+# black-boxed units, whose liberty models stand for them
+if [ -n "$blackboxes" ]; then
+  netlists=$work/$nick.sta.v
+  python3 "$root/syn/drop_params.py" "$results/1_2_yosys.v" "$netlists" $blackboxes
+fi
 for model in ${MODELS:-}; do
   wc_libs="$wc_libs ${model}_WC.lib"
   bc_libs="$bc_libs ${model}_BC.lib"
