@@ -14,8 +14,14 @@ foreach netlist $::env(NETLISTS) {
 link_design -hier $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
-# Resets are not buffered until placement, so only data pins are timed here
+# Resets are not buffered until placement, so only data pins are timed here. That covers the
+# reset port and the top level's reset synchronizer, whose output drives 18,644 pins through one
+# buffer before the flow builds its tree. The routed blocks time both.
 set_false_path -from [get_ports rst_ni]
+set reset_sources [get_cells -quiet -hierarchical u_reset_sync*sync_q*]
+if {[llength $reset_sources] > 0} {
+  set_false_path -from $reset_sources
+}
 
 # Synthesis leaves nets of high fanout on one small driver (a register feeding a 2,048-bit mux
 # select, say). We let the resizer fix slew, capacitance and fanout as the flow would before
@@ -149,6 +155,13 @@ close $report
 
 report_checks -path_delay $delay -group_path_count 5 -fields {fanout cap slew} -digits 1 \
   > $::env(REPORT).paths
+foreach unit $units {
+  set inside [dict get $endpoints $unit]
+  if {[llength $inside] > 0} {
+    report_checks -to $inside -path_delay $delay -fields {fanout cap slew} -digits 1 \
+      >> $::env(REPORT).paths
+  }
+}
 
 if {[info exists ::env(MODEL)] && $::env(MODEL) ne ""} {
   set corner [expr {$setup ? "WC" : "BC"}]
