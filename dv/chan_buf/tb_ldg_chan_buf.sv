@@ -5,6 +5,8 @@ module tb_ldg_chan_buf;
 
 `ifdef TB_SMALL
   localparam ldg_cfg_t Cfg = LDG_CFG_FORMAL;
+`elsif LDG_PNR_SIZE
+  localparam ldg_cfg_t Cfg = LDG_CFG_PNR;
 `else
   localparam ldg_cfg_t Cfg = LDG_CFG_DEFAULT;
 `endif

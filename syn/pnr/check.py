@@ -8,6 +8,7 @@ SIGNOFF_LINE = re.compile(
     r"(?P<key>nets|unrouted_nets) (?P<count>\d+)"
     r"|unrouted (?P<net>\S+)"
     r"|(?P<check>setup|hold)_slack (?P<corner>\w+) (?P<slack>-?\d+\.\d+)"
+    r"|(?P<tns_check>setup|hold)_tns (?P<tns_corner>\w+) (?P<tns>-?\d+\.\d+)"
 )
 
 
@@ -27,6 +28,7 @@ def main():
 
     counts = {}
     slacks = {}
+    totals = {}
     for number, line in enumerate(signoff.read_text().splitlines(), 1):
         match = SIGNOFF_LINE.fullmatch(line)
         if not match:
@@ -35,6 +37,8 @@ def main():
             counts[match["key"]] = int(match["count"])
         elif match["check"]:
             slacks[(match["check"], match["corner"])] = float(match["slack"])
+        elif match["tns_check"]:
+            totals[(match["tns_check"], match["tns_corner"])] = float(match["tns"])
 
     for key in ("nets", "unrouted_nets"):
         if key not in counts:
@@ -47,7 +51,11 @@ def main():
             if slack is None:
                 misses.append(f"{signoff.name}: no {check} slack at {corner}")
                 continue
-            print(f"{check} worst slack {corner}: {slack:.1f} ps")
+            total = totals.get((check, corner))
+            if total is None:
+                misses.append(f"{signoff.name}: no {check} total negative slack at {corner}")
+                continue
+            print(f"{check} worst slack {corner}: {slack:.1f} ps, total negative {total:.1f} ps")
             if slack < 0:
                 misses.append(f"negative {check} slack at {corner}: {slack:.1f} ps")
 

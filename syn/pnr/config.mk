@@ -13,11 +13,33 @@ export DESIGN_NAME = ldg_chan_buf
 export DESIGN_NICKNAME = ldg_chan_buf_32
 export VERILOG_TOP_PARAMS = CFG '{1,16,64,16,32,17,8,256,160,4}
 PNR_FILE_LIST := rtl/ldg.f
+# Timing-driven placement is off here because its repair_design pass on the unbuffered netlist
+# (macro read data nets of 2,000 to 3,300 loads) did not finish its first 1,000 nets in 19
+# minutes. Timing is still repaired after placement, CTS and global routing, and checked at WC
+# and BC after routing.
+export GPL_TIMING_DRIVEN = 0
+# Each RAM macro has its 525 pins on one long edge. At a 2 um halo the macro placer packed the
+# macros 4 um apart, pin edge to back, so the halo is widened to 10 um to leave a routing channel
+# at every pin edge, and the die is grown to hold it.
+export MACRO_PLACE_HALO = 10 10
+export CORE_UTILIZATION = 30
+# The metric reports after placement took 15 minutes here. The pass figures come from
+# syn/pnr/signoff.tcl and the router's DRC report, which still run.
+export SKIP_REPORT_METRICS = 1
 else ifeq ($(PNR_UNIT),lane)
 export DESIGN_NAME = $(PNR_LANE_TOP)
 export DESIGN_NICKNAME = $(PNR_LANE_TOP)_$(PNR_ANTENNAS)
 export VERILOG_TOP_PARAMS = CFG '{1,16,$(PNR_ANTENNAS),16,32,17,8,256,160,4}
 PNR_FILE_LIST := rtl/lane.f
+# The rx queue is 45 register-file macros and 4,100 ports around 100 cells, so its die is sized
+# for the macros with their halos and for the ports
+ifeq ($(PNR_LANE_TOP),ldg_lane_rx_queue)
+export CORE_UTILIZATION = 10
+endif
+# At 40% the dot product's die had room for 4,584 of its 4,687 ports
+ifeq ($(PNR_LANE_TOP),ldg_lane_dot)
+export CORE_UTILIZATION = 20
+endif
 else
 $(error PNR_UNIT must be chan_buf or lane)
 endif
@@ -47,7 +69,7 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Repair hold a little past zero, so the routed parasitics keep it met

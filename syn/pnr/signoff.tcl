@@ -22,11 +22,13 @@ foreach net [[ord::get_db_block] getNets] {
 puts $report "nets $nets"
 puts $report "unrouted_nets $unrouted"
 
-# Worst slack per corner, in ps
+# Worst and total negative slack per corner, in ps
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup -max hold -min} {
     set slack [sta::worst_slack -corner $corner $min_max]
     puts $report [format "%s_slack %s %.1f" $check $corner $slack]
+    set tns [sta::total_negative_slack -corner $corner $min_max]
+    puts $report [format "%s_tns %s %.1f" $check $corner $tns]
   }
 }
 close $report
