@@ -25,9 +25,9 @@ if {[llength $reset_sources] > 0} {
 
 # Synthesis leaves nets of high fanout on one small driver (a register feeding a 2,048-bit mux
 # select, or a net that crosses a unit boundary, which the mapper buffers on neither side).
-# Without placement the resizer only resizes, so we let it build gain-based buffer trees as
-# well, and change nothing for timing.
-repair_design -pre_placement -buffer_gain 4
+# We let the resizer fix slew, capacitance and fanout as the flow would before placement, and
+# change nothing for timing. Without placement it resizes drivers but inserts no buffers.
+repair_design
 
 set setup $::env(SETUP)
 set check [expr {$setup ? "setup" : "hold"}]
