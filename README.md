@@ -14,6 +14,17 @@ loop, run at 333 MHz in one clock domain.
  APB4 <--> job engine <--> AXI4 manager (descriptor ring, completion records), job parameters to every unit
 ```
 
+## Release 1.0
+
+This is release 1.0 of the block. The ID register reads 0x4C440100, which
+carries version 1.0 in its low half, and `sw/include/ldg_regs.h` decodes
+it. The release has every feature of the requirements, and no data
+corruption or hang is known: every unit testbench, top-level case, proof
+and planted fault of `make ci` passes. Two sign-off items are not met and
+are listed under Known issues with their figures: `make pnr` fails, with
+two lane parts routed clean, and the full design misses 3.0 ns before
+placement on three paths, each dominated by one unbuffered net.
+
 ## Features
 
 - Uplink MMSE and box-constrained equalization and downlink RZF precoding,
@@ -96,6 +107,9 @@ CI leaves the long runs to these targets, which are run by hand:
 | line and branch coverage of `rtl/` over the unit and top-level tests | >= 90% each | 97.2% lines, 98.0% branches, 44 of 44 cover points | `make coverage` |
 | ordering and channel ownership at two lanes and four contexts | proved | both proved by induction (depths 2 and 8) with abort inactive. With the abort free, bounded to depth 36 (ordering) and 16 (ownership), and the drain to depths 32 and 22 | `make formal` |
 | planted faults | 30, at most two waived | 28 killed, 2 waived | `make mutants` |
+| full design at the default configuration, worst setup slack before placement, slow corner | >= 0 ps at 3.0 ns | -2,809.2 ps (three failing paths, see Known issues) | `make synth` |
+| the same, worst hold slack, fast corner | >= 0 ps | -50.0 ps, at the lane's register-file inputs before hold repair | `make synth` |
+| size of the full design | | 12,407,321 cells, 1,645,330 um^2, and 1,200 macros of 541,819 um^2 | `make synth` |
 
 Throughput and worst latency against bundle size at the same point
 (`make perf`). The streamed figures are taken over the middle slot:
@@ -113,20 +127,44 @@ With shared bundle indices each write of the next slot's channel waits
 for the release after the current slot's last symbol, so the next slot's
 channel finishes 178 to 1,693 cycles after the current slot's last output.
 
-Lane timing before placement at the ASAP7 slow corner, 3.0 ns, data pins
-only, with every store as flip-flops, before the RAM macro mapping
-(`make synth-lane`, with `SYNTH_TOP` and `LANE_ANTENNAS` as given):
+`make synth` synthesizes the lane once at 64 antennas and the top level
+with the eight lanes as black boxes, both with the stock flow's
+hierarchical synthesis and the RAM macros as black boxes, then times each
+netlist with OpenSTA before placement: setup at the slow corner (WC) and
+hold at the fast corner (BC), 3.0 ns, with the lane linked into the top
+level as its own timing model. The resizer fixes slew and capacitance by
+resizing, but inserts no buffers without placement, and the reset
+networks are left to the routed blocks. The lane took 15 minutes and
+1.2 GB, the top level 1 hour 41 minutes and 4.1 GB. The timing step was
+rerun with `syn/run.sh` after fixes to `syn/sta.tcl`, with the same
+netlists. "From other units" is the worst path that crosses the unit's
+boundary. The lane parts that synthesis flattened (pass tags, rx queue and
+entry delay) are counted in the lane's own row.
 
-| part | worst slack |
-| --- | --- |
-| whole lane at 4 antennas (182,000 cells) | +837 ps |
-| inner product at 16 antennas | +1,068 ps |
-| residual update at 16 antennas | +789 ps |
-| coordinate update | +862 ps |
-| preprocessing post-path | +1,200 ps |
+| unit | cells | cell area (um^2) | macros | setup (ps) | setup from other units (ps) | hold (ps) |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: |
+| job engine | 25,805 | 3,752 | 0 | +1,615.3 | +1,615.3 | +2.3 |
+| ingress | 70,576 | 7,981 | 0 | +1,438.7 | +1,438.7 | +2.1 |
+| channel buffer | 198,686 | 21,133 | 160 | -2,809.2 | -2,809.2 | +38.1 |
+| dispatcher | 48,730 | 6,900 | 0 | +900.3 | +1,257.0 | +33.6 |
+| each of 8 lanes | 1,414,671 | 189,307 | 114 | -369.0 | -369.0 | +19.3 |
+| reorder buffer | 113,511 | 12,052 | 82 | -969.4 | -969.4 | +38.1 |
+| output side | 632,610 | 79,050 | 46 | +894.1 | +1,068.3 | -2.3 |
+| paths to the outputs | | | | +1,343.1 | | +18.9 |
 
-The dispatcher (46,600 cells) synthesized alone has a worst path of
-1.28 ns.
+Inside the lane, timed on its own with its ports at a fifth of the period:
+
+| lane part | cells | setup (ps) | setup from other parts (ps) | hold (ps) |
+| --- | ---: | ---: | ---: | ---: |
+| inner product | 610,479 | +1,502.0 | +2,036.0 | +30.8 |
+| residual update | 569,791 | +1,165.7 | +1,165.7 | +11.7 |
+| result path | 81,450 | +1,987.3 | +1,987.3 | +32.7 |
+| column, vector and z delays | 57,344 | +2,085.6 | +2,085.6 | +36.7 |
+| preprocessing post-path | 25,732 | +1,022.4 | +1,022.4 | +27.8 |
+| coordinate update | 14,985 | +1,186.1 | +1,186.1 | +13.7 |
+| column store (45 register files) | 2 | +796.3 | +796.3 | -50.0 |
+| symbol and z stores (24 register files) | 4 | +1,730.2 | +1,730.2 | +30.4 |
+| lane glue, tags, rx queue, entry delay | 54,884 | +1,651.7 | +2,041.2 | -50.0 |
 
 Place and route (`make pnr`) takes the single-lane build (`LDG_CFG_PNR`,
 a channel buffer of 32 bundles) through the stock OpenROAD flow on ASAP7
@@ -136,24 +174,27 @@ every port but the clock, no timing exceptions, and the wrappers' macros
 placed with their LEF and liberty views. `syn/pnr/check.py` fails a block
 unless every net is routed, the router reports no DRC violation and setup
 and hold slack are non-negative at both corners. The single-lane build is
-far past 40,000 cells, so it is run unit by unit. The lane's column paths
-are 2,048 bits wide whatever the antenna count, so the lane is 188,800
-cells even at 4 antennas, and the channel buffer is built for 64 antennas
-only.
+far past 40,000 cells, so the channel buffer runs whole at 32 bundles and
+the lane runs part by part (`PNR_LANE_PARTS`) at 4 antennas. The lane's
+column paths are 2,048 bits wide whatever the antenna count, so the whole
+lane is 188,800 cells even at 4 antennas.
 
 | block | size | cells after synthesis | macros | result |
 | --- | --- | --- | --- | --- |
-| coordinate update (`ldg_lane_update`) | whole | 14,515 | none | routed: 0 of 17,972 nets unrouted, 0 DRC violations, setup +558.6 ps (WC) and +1,572.6 ps (BC), hold +61.1 ps (WC) and +29.3 ps (BC) (`make pnr-lane`) |
-| channel buffer | 32 bundles | 66,851 | 24 fakeram7_256x256 | synthesized only |
-| lane | 4 antennas | 188,787 | 39 fakeregfile_32x46 | synthesized only |
+| coordinate update (`ldg_lane_update`) | whole | 14,515 | none | routed: 0 of 17,972 nets unrouted, 0 DRC violations, setup +558.6 ps (WC) and +1,572.6 ps (BC), hold +61.1 ps (WC) and +29.3 ps (BC), 41 minutes, 5.2 GB |
+| pass tags (`ldg_lane_tags`) | 16 stages | 925 | none | routed: 0 of 2,170 nets unrouted, 0 DRC violations, setup +1,573.7 ps (WC) and +1,697.4 ps (BC), hold +62.9 ps (WC) and +26.9 ps (BC), 5 minutes |
+| channel buffer | 32 bundles | 66,875 | 24 fakeram7_256x256 | placed, setup +594 ps after placement. Hold repair after the clock tree ended at -953.8 ps. Stopped in global routing after 68 minutes |
+| rx queue (`ldg_lane_rx_queue`) | 4 antennas | 91 | 45 fakeregfile_32x46 | stopped in the clock-tree step: hold repair of 2,139 input-to-macro paths (-340 ps) reached the resizer's buffer limit |
+| inner product (`ldg_lane_dot`) | 4 antennas | 36,734 | none | through global routing with no setup failure. Stopped in detailed routing (2,172 violations after the first pass, 11.8 GB) |
+| residual update, post-path, result path | 4 antennas | 41,429 / not finished / 72,920 | none | synthesized only |
 
 `make pnr-gates` runs the channel-buffer testbench at `LDG_CFG_PNR` on the
-channel buffer's synthesized netlist (all 150 checks pass) and starts the
-channel buffer's and the coordinate update's netlists from X in Icarus:
-every control output is known after reset. The channel buffer's netlist
-for these checks was synthesized before its abort logic was added.
+channel buffer's synthesized netlist, abort logic included (all 150 checks
+pass), and starts the netlists of the channel buffer, the coordinate
+update, the rx queue, the inner product and the result path from X in
+Icarus. Every control output is known after reset.
 
-`make ci` took 24 and 27 minutes in two runs on an 8-core machine.
+`make ci` took 24, 27 and 23 minutes in three runs on an 8-core machine.
 
 ## Known issues
 
@@ -164,26 +205,40 @@ for these checks was synthesized before its abort logic was added.
   also miss it (0.3048 with shared bundle indices, 0.3095 with disjoint
   ones), because the next slot's channel writes take the buffer's port
   from the fills. `make perf` checks the 12-subcarrier cases only.
-- The full design has not been synthesized and timed. `make synth` maps
-  the RAM wrappers to macros and synthesizes the lane once at 64 antennas
-  and the top level with the lanes as black boxes. On the shared machine
-  the lane's synthesis was stopped by the memory limit after 77 minutes,
-  and the top level did not reach technology mapping in 40 minutes. The
-  slang front end elaborates each of the lane's 128 complex multipliers as
-  a module of its own, so the flow maps them one at a time. The reorder
-  buffer alone (104,240 cells, 22,565 um^2 of macros) has +417 ps of setup
-  slack at the slow corner after the resizer's fanout repair and -1,836 ps
-  before it (one inverter driving 85 loads). The lane timing table above
-  predates the macro mapping.
-- `make pnr` fails: only the coordinate update has been placed and
-  routed. The channel buffer at 32 bundles and the lane at 4 antennas were
-  synthesized but not placed, because on the shared 24 GB machine the
-  14,515-cell coordinate update already peaked at 5.2 GB in detailed
-  routing, and the channel buffer's run was stopped after 19 minutes in the
-  timing repair of global placement. No lane netlist runs a functional
-  test at gate level, because the lane testbench needs at least 16
-  antennas, and the gate-level channel-buffer netlist predates its abort
-  logic.
+- Timing before placement misses 3.0 ns on three paths of the full
+  design (`make synth`). Each is dominated by one net that synthesis left
+  on a single small driver, because the net crosses a unit boundary or
+  drives macros, and the resizer inserts no buffers without placement. The
+  channel buffer's macro address (one AOI21 driving the address pins of 160
+  macros, 5.1 ns of its 5.8 ns) has -2,809.2 ps. The reorder buffer's
+  write decode from a lane's result valid (one AOI211 driving 45 loads,
+  2.0 ns) has -969.4 ps. The channel buffer's fill row register driving
+  the fill inputs of all eight lanes (1,804 fF) has -369.0 ps. Without
+  those nets each path is below 1.4 ns. A second timing run with the
+  resizer's pre-placement buffering (`repair_design -pre_placement`) was
+  stopped unfinished after 24 minutes on the lane, and the RTL has not been
+  changed for these paths (a duplicated fill register per lane and a
+  registered address per macro column would remove them).
+- Hold before the clock tree is -50.0 ps at the lane's register-file data
+  inputs and -2.3 ps in the output side, which the flow's hold repair after
+  the clock tree would buffer. It has not been run on the full design.
+- `make pnr` fails. Of the single-lane build only the coordinate update
+  and the pass tags are routed clean. The channel buffer and the rx queue
+  fail hold after the clock tree (-953.8 ps and -340 ps), because the SDC
+  gives every input a minimum delay of 0 against an ideal clock edge while
+  their registers and macros see 1.0 to 1.1 ns of clock insertion delay at
+  WC, so every registered input needs about 1 ns of hold buffering. A
+  minimum input delay that stands for the launching register's clock
+  latency would remove that, and it has not been tried. The inner product
+  was stopped in detailed routing and the residual update, post-path and
+  result path were not run, for lack of memory and time on the shared
+  machine. The gate-level functional test runs on the channel buffer only
+  (the lane testbench needs at least 16 antennas), and no top-level case
+  has been run on a netlist.
+- The ordering proof's environment without abort still lets written and
+  ready events name a slot with no job. The safety claims are unaffected,
+  but a liveness proof would need the rule that the abort runs already
+  have.
 - The precoder accuracy figure of `make accuracy` comes from 384 precoded
   vectors, not 10,000.
 - The macro models return the old word when the same word is read and
