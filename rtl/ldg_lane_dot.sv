@@ -29,12 +29,16 @@ module ldg_lane_dot
   localparam int unsigned TermW = ProdW + 1 - PROD_DROP;
   localparam int unsigned Latency = 7;
 
-  // Terms left after each tree level
-  localparam int unsigned Level1Terms = (NumAnt + 1) / 2;
-  localparam int unsigned Level2Terms = (Level1Terms + 1) / 2;
-  localparam int unsigned Level3Terms = (Level2Terms + 1) / 2;
-  localparam int unsigned Level4Terms = (Level3Terms + 1) / 2;
-  localparam int unsigned Level5Terms = (Level4Terms + 1) / 2;
+  localparam int unsigned Levels = 6;
+
+  // Terms left after a number of tree levels
+  function automatic int unsigned level_terms(int unsigned levels);
+    int unsigned terms = NumAnt;
+    for (int unsigned level = 0; level < levels; level++) begin
+      terms = (terms + 1) / 2;
+    end
+    return terms;
+  endfunction
 
   if (!(NumAnt inside {4, 8, 16, 32, 64})) begin : gen_antenna_check
     $error("ldg_lane_dot: max_antennas must be 4, 8, 16, 32 or 64");
@@ -104,91 +108,48 @@ module ldg_lane_dot
     );
   end
 
-  // Tree levels 1 and 2
-  tree_t [Level1Terms-1:0] level1_i;
-  tree_t [Level1Terms-1:0] level1_q;
-  tree_t [Level2Terms-1:0] level2_i_q;
-  tree_t [Level2Terms-1:0] level2_q_q;
+  // Adder tree, registered after every second level
+  for (genvar l = 0; l <= Levels; l++) begin : gen_level
+    localparam int unsigned Terms = level_terms(l);
 
-  for (genvar k = 0; k < Level1Terms; k++) begin : gen_level1
-    if (2 * k + 1 < NumAnt) begin : gen_add
-      assign level1_i[k] = tree_t'(term_i_q[2*k]) + tree_t'(term_i_q[2*k+1]);
-      assign level1_q[k] = tree_t'(term_q_q[2*k]) + tree_t'(term_q_q[2*k+1]);
-    end else begin : gen_pass
-      assign level1_i[k] = tree_t'(term_i_q[2*k]);
-      assign level1_q[k] = tree_t'(term_q_q[2*k]);
-    end
-  end
+    tree_t [Terms-1:0] sum_i;
+    tree_t [Terms-1:0] sum_q;
 
-  for (genvar k = 0; k < Level2Terms; k++) begin : gen_level2
-    if (2 * k + 1 < Level1Terms) begin : gen_add
-      always_ff @(posedge clk_i) begin
-        level2_i_q[k] <= level1_i[2*k] + level1_i[2*k+1];
-        level2_q_q[k] <= level1_q[2*k] + level1_q[2*k+1];
+    if (l == 0) begin : gen_products
+      for (genvar k = 0; k < Terms; k++) begin : gen_term
+        assign sum_i[k] = tree_t'(term_i_q[k]);
+        assign sum_q[k] = tree_t'(term_q_q[k]);
       end
-    end else begin : gen_pass
-      always_ff @(posedge clk_i) begin
-        level2_i_q[k] <= level1_i[2*k];
-        level2_q_q[k] <= level1_q[2*k];
+    end else begin : gen_adders
+      localparam int unsigned Inputs = level_terms(l - 1);
+
+      tree_t [Terms-1:0] node_i;
+      tree_t [Terms-1:0] node_q;
+
+      for (genvar k = 0; k < Terms; k++) begin : gen_node
+        if (2 * k + 1 < Inputs) begin : gen_add
+          assign node_i[k] = gen_level[l-1].sum_i[2*k] + gen_level[l-1].sum_i[2*k+1];
+          assign node_q[k] = gen_level[l-1].sum_q[2*k] + gen_level[l-1].sum_q[2*k+1];
+        end else begin : gen_pass
+          assign node_i[k] = gen_level[l-1].sum_i[2*k];
+          assign node_q[k] = gen_level[l-1].sum_q[2*k];
+        end
       end
-    end
-  end
 
-  // Tree levels 3 and 4
-  tree_t [Level3Terms-1:0] level3_i;
-  tree_t [Level3Terms-1:0] level3_q;
-  tree_t [Level4Terms-1:0] level4_i_q;
-  tree_t [Level4Terms-1:0] level4_q_q;
-
-  for (genvar k = 0; k < Level3Terms; k++) begin : gen_level3
-    if (2 * k + 1 < Level2Terms) begin : gen_add
-      assign level3_i[k] = level2_i_q[2*k] + level2_i_q[2*k+1];
-      assign level3_q[k] = level2_q_q[2*k] + level2_q_q[2*k+1];
-    end else begin : gen_pass
-      assign level3_i[k] = level2_i_q[2*k];
-      assign level3_q[k] = level2_q_q[2*k];
-    end
-  end
-
-  for (genvar k = 0; k < Level4Terms; k++) begin : gen_level4
-    if (2 * k + 1 < Level3Terms) begin : gen_add
-      always_ff @(posedge clk_i) begin
-        level4_i_q[k] <= level3_i[2*k] + level3_i[2*k+1];
-        level4_q_q[k] <= level3_q[2*k] + level3_q[2*k+1];
-      end
-    end else begin : gen_pass
-      always_ff @(posedge clk_i) begin
-        level4_i_q[k] <= level3_i[2*k];
-        level4_q_q[k] <= level3_q[2*k];
+      if (l % 2 == 0) begin : gen_register
+        always_ff @(posedge clk_i) begin
+          sum_i <= node_i;
+          sum_q <= node_q;
+        end
+      end else begin : gen_wire
+        assign sum_i = node_i;
+        assign sum_q = node_q;
       end
     end
   end
 
-  // Tree levels 5 and 6
-  tree_t [Level5Terms-1:0] level5_i;
-  tree_t [Level5Terms-1:0] level5_q;
-
-  for (genvar k = 0; k < Level5Terms; k++) begin : gen_level5
-    if (2 * k + 1 < Level4Terms) begin : gen_add
-      assign level5_i[k] = level4_i_q[2*k] + level4_i_q[2*k+1];
-      assign level5_q[k] = level4_q_q[2*k] + level4_q_q[2*k+1];
-    end else begin : gen_pass
-      assign level5_i[k] = level4_i_q[2*k];
-      assign level5_q[k] = level4_q_q[2*k];
-    end
-  end
-
-  if (Level5Terms > 1) begin : gen_level6_add
-    always_ff @(posedge clk_i) begin
-      sum_i_o <= level5_i[0] + level5_i[1];
-      sum_q_o <= level5_q[0] + level5_q[1];
-    end
-  end else begin : gen_level6_pass
-    always_ff @(posedge clk_i) begin
-      sum_i_o <= level5_i[0];
-      sum_q_o <= level5_q[0];
-    end
-  end
+  assign sum_i_o = gen_level[Levels].sum_i[0];
+  assign sum_q_o = gen_level[Levels].sum_q[0];
 
   // Valid pipeline
   logic [Latency-1:0] valid_q;
