@@ -58,6 +58,19 @@ module ldg_lane
   // Result FIFO entries are read and written through one select copy per slice of this width
   localparam int unsigned ResultSlice = 128;
 
+  // The column store is split by bit slices of about three 46-bit register files, so that each
+  // slice has its own write-enable copy. A slice stays above the 4,096 bits that the RAM wrapper
+  // builds from flops, which keeps the macro count of the undivided store.
+  localparam int unsigned ColumnW = column_bits(NumAnt);
+  localparam int unsigned StoreMacroW = 46;
+  localparam int unsigned SliceMacros = 3;
+  localparam int unsigned MinSliceW = 4096 / STORE_COLS + 1;
+  localparam int unsigned StoreMacros = (ColumnW + StoreMacroW - 1) / StoreMacroW;
+  localparam int unsigned SlicesByMacros = (StoreMacros + SliceMacros - 1) / SliceMacros;
+  localparam int unsigned SlicesByBits = ColumnW / MinSliceW;
+  localparam int unsigned ColumnSlices = (SlicesByBits < 1) ? 1 :
+      (SlicesByMacros < SlicesByBits) ? SlicesByMacros : SlicesByBits;
+
   if (CFG.num_contexts != LOOP_STAGES || LOOP_STAGES != NUM_CTX) begin : gen_context_check
     $error("ldg_lane: the loop length must equal the number of contexts");
   end
@@ -116,6 +129,7 @@ module ldg_lane
   logic fill_hit_in;
   logic fill_wide_in;
   fill_row_t fill_in;
+  logic [ColumnSlices-1:0] fill_column_copy_q;
 
   // Job parameters are already in job_q when a fill row arrives, see the assertions
   assign fill_hit_in  = fill_i.valid && fill_i.lane == lane_id_i;
@@ -152,6 +166,17 @@ module ldg_lane
     rx_data_q   <= rx_data_i;
     fill_q      <= fill_in;
     fill_wide_q <= fill_wide_in;
+  end
+
+  // Column-store write enables, one copy per slice
+  for (genvar k = 0; k < ColumnSlices; k++) begin : gen_fill_column_copy
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fill_column_copy_q[k] <= 1'b0;
+      end else begin
+        fill_column_copy_q[k] <= fill_hit_in && fill_i.row < ROW_W'(TABLE_ROW);
+      end
+    end
   end
 
   // Layer-table writes of a fill, one flag per entry so that each drives one entry's 128 bits.
@@ -226,19 +251,31 @@ module ldg_lane
 
   // Column store. A column row fills antennas 0..NumAnt-1 from the low bits of the row.
   lane_column_t column_read;
+  logic [ColumnW-1:0] column_read_bits;
+  logic [ColumnW-1:0] column_write;
 
-  ldg_ram_1r1w #(
-      .WIDTH(column_bits(NumAnt)),
-      .DEPTH(STORE_COLS)
-  ) u_column_store (
-      .clk_i    (clk_i),
-      .rd_en_i  (tag[0].kind inside {PASS_PRE, PASS_ITER}),
-      .rd_addr_i(column_address(tag[0].quarter, tag[0].layer)),
-      .rd_data_o(column_read),
-      .wr_en_i  (fill_column),
-      .wr_addr_i(fill_address),
-      .wr_data_i(fill_q.data[NumAnt-1:0])
-  );
+  assign column_read  = lane_column_t'(column_read_bits);
+  assign column_write = fill_q.data[NumAnt-1:0];
+
+  for (genvar k = 0; k < ColumnSlices; k++) begin : gen_column_slice
+    localparam int unsigned BaseW = ColumnW / ColumnSlices;
+    localparam int unsigned Extra = ColumnW % ColumnSlices;
+    localparam int unsigned SliceW = BaseW + ((k < Extra) ? 1 : 0);
+    localparam int unsigned SliceLsb = k * BaseW + ((k < Extra) ? k : Extra);
+
+    ldg_ram_1r1w #(
+        .WIDTH(SliceW),
+        .DEPTH(STORE_COLS)
+    ) u_column_store (
+        .clk_i    (clk_i),
+        .rd_en_i  (tag[0].kind inside {PASS_PRE, PASS_ITER}),
+        .rd_addr_i(column_address(tag[0].quarter, tag[0].layer)),
+        .rd_data_o(column_read_bits[SliceLsb+:SliceW]),
+        .wr_en_i  (fill_column_copy_q[k]),
+        .wr_addr_i(fill_address),
+        .wr_data_i(column_write[SliceLsb+:SliceW])
+    );
+  end
 
   // Rx queue. A PASS_NONE with first set drops the head of an aborted RE.
   lane_column_t rx_head;
@@ -813,6 +850,10 @@ module ldg_lane
       start_rx_copy_q == {Groups{start_rx_copy_q[0]}} &&
       start_zero_copy_q == {Groups{start_zero_copy_q[0]}})
   else $error("ldg_lane: copies of a loop entry select disagree");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_column_copy_q == {ColumnSlices{fill_column}})
+  else $error("ldg_lane: copies of the column-store write enable disagree");
 
   for (genvar q = 0; q < NUM_QUARTERS; q++) begin : gen_table_fill_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
