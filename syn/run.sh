@@ -2,7 +2,8 @@
 # Synthesize one unit with the stock flow and time it: run.sh top work_dir [black-boxed unit...]
 # Environment: UNITS (instance paths reported apart), MODELS (work dir/name of each black-boxed
 # unit's timing model and LEF stub), MODEL (write this unit's), SYNTH_ONLY (stop after
-# synthesis), LANE_ANTENNAS, SYN_FILE_LIST.
+# synthesis), LANE_ANTENNAS, SYN_FILE_LIST, INPUT_MIN (ps, the lane's default comes from the
+# layout's SDC).
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 top=$1
@@ -43,6 +44,16 @@ done
 if [ -n "${MODEL:-}" ]; then
   python3 "$root/syn/lef_stub.py" "$results/1_2_yosys.v" "$top" "$MODEL.lef"
 fi
+# The lane is driven by registers at the top level, so its inputs take the layout's minimum delay
+if [ "$top" = ldg_lane ] && [ -z "${INPUT_MIN:-}" ]; then
+  INPUT_MIN=$(sed -n 's/^set input_min \([0-9.]*\)$/\1/p' "$root/syn/pnr/constraint.sdc")
+  if [ -z "$INPUT_MIN" ]; then
+    echo "run.sh: no input_min in syn/pnr/constraint.sdc" >&2
+    exit 1
+  fi
+fi
+export INPUT_MIN=${INPUT_MIN:-0}
+rm -f "$work/$nick".{WC,BC}.timing "$work/$nick.fanout"
 pids=()
 for corner in WC BC; do
   setup=$([ $corner = WC ] && echo 1 || echo 0)
@@ -50,6 +61,7 @@ for corner in WC BC; do
   LIBS="$libs" LEFS="$lefs" NETLISTS="$netlists" DESIGN_NAME=$top SETUP=$setup \
     SDC_FILE="$root/syn/constraint.sdc" UNITS="${UNITS:-}" BLACK_BOXES="fake* $blackboxes" \
     REPORT="$work/$nick.$corner.timing" MODEL="${MODEL:-}" \
+    FANOUT=$([ $corner = WC ] && echo "$work/$nick.fanout") \
     openroad -no_init -threads "$NUM_CORES" -exit "$root/syn/sta.tcl" \
     > "$work/$nick.$corner.log" 2>&1 ||
     { tail -20 "$work/$nick.$corner.log"; exit 1; } &

@@ -1,7 +1,8 @@
 # Timing of a synthesized unit before placement at one corner: setup at the slow corner (SETUP=1)
 # or hold at the fast corner (SETUP=0).
-# Environment: LIBS, LEFS, NETLISTS, DESIGN_NAME, SDC_FILE, UNITS, BLACK_BOXES, SETUP, REPORT
-# and optionally MODEL (the unit's liberty timing model is written to MODEL_<corner>.lib).
+# Environment: LIBS, LEFS, NETLISTS, DESIGN_NAME, SDC_FILE, UNITS, BLACK_BOXES, SETUP, REPORT,
+# optionally MODEL (the unit's liberty timing model is written to MODEL_<corner>.lib), FANOUT
+# (the nets of high fanout are listed there) and INPUT_MIN (read by the SDC).
 foreach lib $::env(LIBS) {
   read_liberty $lib
 }
@@ -152,6 +153,71 @@ foreach unit $units {
 }
 puts $report "$check outputs slack [worst_slack -to [all_outputs] -path_delay $delay]"
 puts $report "$check worst slack [worst_slack -path_delay $delay]"
+
+# Every failing endpoint with its worst path. A hold miss at a macro pin may be left to the
+# layout's hold repair, but only if every failing path into that pin starts at a register, so
+# those pins get all their failing paths.
+proc start_kind {pin} {
+  if {[$pin is_top_level_port]} {
+    return port
+  }
+  set cell [get_cells -of_objects $pin]
+  set ref [get_property $cell ref_name]
+  foreach pattern $::env(BLACK_BOXES) {
+    if {[string match $pattern $ref]} {
+      return black_box
+    }
+  }
+  if {[dict exists $::register_names [get_full_name $cell]]} {
+    return register
+  }
+  return other
+}
+
+set written [dict create]
+proc write_failing {check path} {
+  set end [get_property $path endpoint]
+  if {[$end is_top_level_port]} {
+    set ref port
+  } else {
+    set ref [get_property [get_cells -of_objects $end] ref_name]
+  }
+  set start [get_property $path startpoint]
+  set line [format "failing %s endpoint %s cell %s from %s start %s slack %.1f" $check \
+    [get_full_name $end] $ref [get_full_name $start] [start_kind $start] \
+    [get_property $path slack]]
+  if {![dict exists $::written $line]} {
+    dict set ::written $line 1
+    puts $::report $line
+  }
+}
+
+set macro_ends {}
+set failing 0
+foreach path [find_timing_paths -path_delay $delay -slack_max 0 -group_path_count 100000000 \
+    -endpoint_path_count 1] {
+  if {[get_property $path slack] >= 0} {
+    continue
+  }
+  incr failing
+  set end [get_property $path endpoint]
+  if {!$setup && ![$end is_top_level_port] &&
+      [string match fake* [get_property [get_cells -of_objects $end] ref_name]]} {
+    lappend macro_ends $end
+  } else {
+    write_failing $check $path
+  }
+}
+if {[llength $macro_ends] > 0} {
+  foreach path [find_timing_paths -to $macro_ends -path_delay $delay -slack_max 0 \
+      -group_path_count 100000000 -endpoint_path_count 100000] {
+    if {[get_property $path slack] < 0} {
+      write_failing $check $path
+    }
+  }
+}
+puts $report "$check failing endpoints $failing"
+puts $report "input_min [expr {[info exists ::env(INPUT_MIN)] ? $::env(INPUT_MIN) : 0}]"
 close $report
 
 report_checks -path_delay $delay -group_path_count 5 -fields {fanout cap slew} -digits 1 \
@@ -167,4 +233,90 @@ foreach unit $units {
 if {[info exists ::env(MODEL)] && $::env(MODEL) ne ""} {
   set corner [expr {$setup ? "WC" : "BC"}]
   write_timing_model -library_name $::env(DESIGN_NAME)_$corner $::env(MODEL)_$corner.lib
+}
+
+# Nets of high fanout, for the summary. The limit only marks them for the listing, after the
+# resizer has run. The clock network is left out of the check, and reset nets are marked, so the
+# summary can list them apart.
+if {[info exists ::env(FANOUT)] && $::env(FANOUT) ne ""} {
+  set fanout_limit 130
+  set_max_fanout $fanout_limit [current_design]
+  report_check_types -max_fanout -violators > $::env(FANOUT).raw
+
+  # Reset nets: the reset port and the synchronizer outputs, through buffers and inverters
+  set reset_drivers [dict create]
+  set pending {}
+  if {[get_ports -quiet rst_ni] ne ""} {
+    dict set reset_drivers rst_ni 1
+    lappend pending [get_nets -quiet rst_ni]
+  }
+  if {[llength $reset_sources] > 0} {
+    foreach pin [get_pins -of_objects $reset_sources -filter "direction == output"] {
+      dict set reset_drivers [get_full_name $pin] 1
+      lappend pending [get_nets -of_objects $pin]
+    }
+  }
+  while {[llength $pending] > 0} {
+    set net [lindex $pending 0]
+    set pending [lrange $pending 1 end]
+    if {$net eq ""} {
+      continue
+    }
+    set iterator [$net connected_pin_iterator]
+    while {[$iterator has_next]} {
+      set pin [$iterator next]
+      if {![$pin is_leaf] || ![$pin is_load]} {
+        continue
+      }
+      set cell [get_cells -of_objects $pin]
+      if {![regexp {^(BUF|INV|HB)} [get_property $cell ref_name]]} {
+        continue
+      }
+      foreach output [get_pins -of_objects $cell -filter "direction == output"] {
+        if {![dict exists $reset_drivers [get_full_name $output]]} {
+          dict set reset_drivers [get_full_name $output] 1
+          lappend pending [get_nets -of_objects $output]
+        }
+      }
+    }
+    $iterator finish
+  }
+
+  set listing [open $::env(FANOUT) w]
+  puts $listing "design $::env(DESIGN_NAME) fanout_limit $fanout_limit"
+  set raw [open $::env(FANOUT).raw]
+  foreach line [split [read $raw] "\n"] {
+    if {[string first VIOLATED $line] < 0} {
+      continue
+    }
+    if {![regexp {^(\S+)\s+\S+\s+(\d+)\s} $line -> name loads]} {
+      error "fanout listing: unparsed line: $line"
+    }
+    if {[get_ports -quiet $name] ne ""} {
+      set pin [sta::get_port_pin [get_ports $name]]
+      set net $name
+      set ref port
+    } else {
+      # A driver whose name does not resolve is still listed, as a data net
+      set pin [get_pins -quiet $name]
+      if {[llength $pin] == 1} {
+        set net [get_full_name [get_nets -of_objects $pin]]
+        set ref [get_property [get_cells -of_objects $pin] ref_name]
+      } else {
+        set pin ""
+        set net unresolved
+        set ref unresolved
+      }
+    }
+    set kind data
+    if {[dict exists $reset_drivers $name]} {
+      set kind reset
+    } elseif {$pin ne "" && [sta::is_clock $pin]} {
+      set kind clock
+    }
+    puts $listing "net $net driver $name cell $ref loads $loads kind $kind"
+  }
+  close $raw
+  puts $listing "end"
+  close $listing
 }

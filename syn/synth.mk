@@ -23,6 +23,10 @@ synth:
 	  syn/run.sh ldg_top $(SYNTH_DIR)/top ldg_lane
 	$(MAKE) --no-print-directory synth-report
 
+# The summary is written whole or not at all, and the target fails unless the clock passes
 synth-report:
-	$(PYTHON) syn/report.py $(foreach unit,lane/ldg_lane top/ldg_top,\
-	  $(SYNTH_DIR)/$(unit).WC.timing $(SYNTH_DIR)/$(unit).BC.timing) | tee $(SYNTH_DIR)/summary.md
+	rm -f $(SYNTH_DIR)/summary.md
+	$(PYTHON) syn/report.py --liberty-dir $(FLOW_HOME)/platforms/asap7/lib/NLDM \
+	  --out $(SYNTH_DIR)/summary.md $(foreach unit,lane/ldg_lane top/ldg_top,\
+	  $(SYNTH_DIR)/$(unit).WC.timing $(SYNTH_DIR)/$(unit).BC.timing) \
+	  $(SYNTH_DIR)/lane/ldg_lane.fanout $(SYNTH_DIR)/top/ldg_top.fanout
