@@ -3,8 +3,8 @@
 // fakeregfile macros (32x46, 64x64 or 128x64 by depth): each address's upper bits pick a row of
 // macros and a register of the row read last steers the read data. With READ_LATENCY = 2 the
 // request is registered once more at the macros, in one copy per GROUP_MACROS macros of a row,
-// so no flop drives more than a few macro pins of one kind. The same tiling is simulated with
-// the macro models, so every test runs the mapped array.
+// so no flop drives more than a few macro pins of one kind. The request's enables are reset, and
+// the same tiling is simulated with the macro models, so every test runs the mapped array.
 module ldg_ram_1r1w #(
     parameter  int unsigned WIDTH        = 32,
     parameter  int unsigned DEPTH        = 64,
@@ -13,6 +13,11 @@ module ldg_ram_1r1w #(
     localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
+    // Read only at READ_LATENCY = 2. The default keeps the single-cycle instances, which have no
+    // reset to give, building without it.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic              rst_ni       = 1'b1,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic              rd_en_i,
     input  logic [ADDR_W-1:0] rd_addr_i,
     output logic [ WIDTH-1:0] rd_data_o,
@@ -57,9 +62,17 @@ module ldg_ram_1r1w #(
       logic [ADDR_W-1:0] wr_addr_q;
       logic [WIDTH-1:0] wr_data_q;
 
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          rd_en_q <= 1'b0;
+          wr_en_q <= 1'b0;
+        end else begin
+          rd_en_q <= rd_en_i;
+          wr_en_q <= wr_en_i;
+        end
+      end
+
       always_ff @(posedge clk_i) begin
-        rd_en_q <= rd_en_i;
-        wr_en_q <= wr_en_i;
         if (rd_en_i) begin
           rd_addr_q <= rd_addr_i;
         end
@@ -154,16 +167,27 @@ module ldg_ram_1r1w #(
           // flop that drives every macro of the row. We keep each copy as its own cell to
           // avoid that.
           (* keep *)
+          always_ff @(posedge clk_i or negedge rst_ni) begin
+            if (!rst_ni) begin
+              ren_q <= 1'b0;
+              wen_q <= 1'b0;
+            end else begin
+              ren_q <= rd_hit;
+              wen_q <= wr_hit;
+            end
+          end
+
+          // The write data loads in every cycle, because an enable on it would give the write
+          // request a load on each of the word's bits. wen_q alone decides the write.
+          (* keep *)
           always_ff @(posedge clk_i) begin
-            ren_q <= rd_hit;
-            wen_q <= wr_hit;
             if (rd_hit) begin
               raddr_q <= rd_macro_addr;
             end
             if (wr_hit) begin
               waddr_q <= wr_macro_addr;
-              wdata_q <= wr_data_i[First*MacroWidth+:Bits];
             end
+            wdata_q <= wr_data_i[First*MacroWidth+:Bits];
           end
 
           assign macro_ren   = ren_q;
@@ -234,8 +258,15 @@ module ldg_ram_1r1w #(
       logic read_q;
       logic [RowW-1:0] row_q;
 
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          read_q <= 1'b0;
+        end else begin
+          read_q <= rd_en_i;
+        end
+      end
+
       always_ff @(posedge clk_i) begin
-        read_q <= rd_en_i;
         if (rd_en_i) begin
           row_q <= rd_row;
         end

@@ -8,6 +8,7 @@ module ldg_ram_1r1w #(
     localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni       = 1'b1,
     input  logic              rd_en_i,
     input  logic [ADDR_W-1:0] rd_addr_i,
     output logic [ WIDTH-1:0] rd_data_o,
@@ -28,8 +29,15 @@ module ldg_ram_1r1w #(
     logic read_q;
     logic bit_read_q;
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= rd_en_i;
+      end
+    end
+
     always_ff @(posedge clk_i) begin
-      read_q <= rd_en_i;
       if (rd_en_i) begin
         bit_read_q <= bit_q[rd_addr_i];
       end
