@@ -9,7 +9,8 @@ module ldg_demap
   import ldg_pkg::*;
 #(
     parameter  ldg_cfg_t    CFG        = LDG_CFG_DEFAULT,
-    localparam int unsigned HalfLayers = MAX_LAYERS / 2
+    localparam int unsigned HalfLayers = MAX_LAYERS / 2,
+    localparam int unsigned HalfCopies = 2 * NARROW_W / 128
 ) (
     input  logic                                                clk_i,
     input  logic                                                rst_ni,
@@ -26,7 +27,7 @@ module ldg_demap
     input  demap_param_t [HalfLayers-1:0]                       in_param_i,
     output logic                                                out_valid_o,
     output logic         [    SLOT_W-1:0]                       out_slot_o,
-    output logic                                                out_half_o,
+    output logic         [HalfCopies-1:0]                       out_half_copy_o,
     output logic                                                out_last_half_o,
     output logic                                                out_first_o,
     output logic                                                out_last_symbol_o,
@@ -40,6 +41,8 @@ module ldg_demap
   localparam int unsigned AccW = 56;
   localparam int unsigned TermW = 48;
   localparam logic [AccW-1:0] AccBias = AccW'(1) << 15;  // rounding of the final mean
+  localparam int unsigned LayersPerCopy = 4;
+  localparam int unsigned StartCopies = MAX_LAYERS / LayersPerCopy;
 
   if (CFG.max_layers > MAX_LAYERS) begin : gen_layer_check
     $error("ldg_demap: more layers than the datapath carries");
@@ -109,6 +112,14 @@ module ldg_demap
     end
   end
 
+  // The half flag selects the formatter's join of two halves, so it leaves with one copy per
+  // 128 bits of the joined RE
+  logic [HalfCopies-1:0] half_copy_q;
+
+  always_ff @(posedge clk_i) begin
+    half_copy_q <= {HalfCopies{meta_q[Latency-1].half}};
+  end
+
   // Layer datapaths
   logic [HalfLayers-1:0][63:0] layer_bytes;
   logic [HalfLayers-1:0][ 3:0] layer_sat;
@@ -135,7 +146,7 @@ module ldg_demap
 
   assign out_valid_o = valid_q[Latency];
   assign out_slot_o = meta_q[Latency].slot;
-  assign out_half_o = meta_q[Latency].half;
+  assign out_half_copy_o = half_copy_q;
   assign out_last_half_o = meta_q[Latency].last_half;
   assign out_first_o = meta_q[Latency].first;
   assign out_last_symbol_o = meta_q[Latency].last_symbol;
@@ -169,22 +180,24 @@ module ldg_demap
 
   // SINR terms: rho in UQ16.16 times the reciprocal RE count, split into 16-bit products
   logic [HalfLayers-1:0][31:0] rho_fix_q;
-  logic [31:0] inverse_q;
+  logic [HalfLayers/LayersPerCopy-1:0][31:0] inverse_copy_q;  // one copy per four layers
   logic [HalfLayers-1:0][3:0][31:0] partial_q;
   logic [HalfLayers-1:0][TermW-1:0] term_q;
 
   always_ff @(posedge clk_i) begin
-    inverse_q <= job_i[in_slot_i].inv_re_count;
+    for (int unsigned c = 0; c < HalfLayers / LayersPerCopy; c++) begin
+      inverse_copy_q[c] <= job_i[in_slot_i].inv_re_count;
+    end
     for (int unsigned l = 0; l < HalfLayers; l++) begin
       if (LAYER_CNT_W'({in_half_i, 3'(l)}) < job_i[in_slot_i].layers && !in_param_i[l].zero) begin
         rho_fix_q[l] <= rho_fixed(in_param_i[l].rho_mant, in_param_i[l].rho_exp);
       end else begin
         rho_fix_q[l] <= '0;
       end
-      partial_q[l][0] <= 32'(rho_fix_q[l][15:0]) * 32'(inverse_q[15:0]);
-      partial_q[l][1] <= 32'(rho_fix_q[l][15:0]) * 32'(inverse_q[31:16]);
-      partial_q[l][2] <= 32'(rho_fix_q[l][31:16]) * 32'(inverse_q[15:0]);
-      partial_q[l][3] <= 32'(rho_fix_q[l][31:16]) * 32'(inverse_q[31:16]);
+      partial_q[l][0] <= 32'(rho_fix_q[l][15:0]) * 32'(inverse_copy_q[l/LayersPerCopy][15:0]);
+      partial_q[l][1] <= 32'(rho_fix_q[l][15:0]) * 32'(inverse_copy_q[l/LayersPerCopy][31:16]);
+      partial_q[l][2] <= 32'(rho_fix_q[l][31:16]) * 32'(inverse_copy_q[l/LayersPerCopy][15:0]);
+      partial_q[l][3] <= 32'(rho_fix_q[l][31:16]) * 32'(inverse_copy_q[l/LayersPerCopy][31:16]);
       term_q[l] <= TermW'((((64'(partial_q[l][1]) + 64'(partial_q[l][2])) << 16) +
                            (64'(partial_q[l][3]) << 32) + 64'(partial_q[l][0])) >> 16);
     end
@@ -195,7 +208,9 @@ module ldg_demap
   logic acc_clear;
   logic acc_valid;
   logic acc_first_valid_q;
-  logic [NUM_SLOTS-1:0] acc_started_q;
+
+  // The started flag gates a slot's 512 mean bits, so it has one copy per four layers
+  logic [NUM_SLOTS-1:0][StartCopies-1:0] acc_started_copy_q;
 
   assign acc_clear = meta_q[3].first && !meta_q[3].half;
   assign acc_valid = valid_q[3] && (meta_q[3].half ? acc_first_valid_q :
@@ -203,15 +218,15 @@ module ldg_demap
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_first_valid_q <= 1'b0;
-      acc_started_q <= '0;
+      acc_first_valid_q  <= 1'b0;
+      acc_started_copy_q <= '0;
     end else begin
       acc_first_valid_q <= acc_valid;
       for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
         if (!job_i[s].valid) begin
-          acc_started_q[s] <= 1'b0;
+          acc_started_copy_q[s] <= '0;
         end else if (acc_valid && acc_clear && meta_q[3].slot == SLOT_W'(s)) begin
-          acc_started_q[s] <= 1'b1;
+          acc_started_copy_q[s] <= '1;
         end
       end
     end
@@ -239,7 +254,7 @@ module ldg_demap
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
       for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
-        if (!acc_started_q[s]) begin
+        if (!acc_started_copy_q[s][u/LayersPerCopy]) begin
           sinr_mean_o[s][u] = '0;
         end else if (acc_q[s][u][AccW-1:48] != '0) begin
           sinr_mean_o[s][u] = '1;
@@ -262,6 +277,19 @@ module ldg_demap
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    in_valid_i && !in_last_half_i |=> in_valid_i && in_half_i && in_last_half_i)
   else $error("ldg_demap: first half not followed by the second");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   inverse_copy_q == {(HalfLayers / LayersPerCopy) {inverse_copy_q[0]}})
+  else $error("ldg_demap: copies of the reciprocal RE count disagree");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   half_copy_q == {HalfCopies{meta_q[Latency].half}})
+  else $error("ldg_demap: copies of the output half flag disagree");
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : gen_started_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) acc_started_copy_q[s] inside {'0, '1})
+    else $error("ldg_demap: copies of slot %0d's started flag disagree", s);
+  end
 
   // An aborted job's figures stay frozen once the RE that was passing has been counted
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : gen_abort_checks

@@ -6,40 +6,41 @@ module ldg_formatter_llr
   import ldg_pkg::*;
 #(
     parameter ldg_cfg_t CFG = LDG_CFG_DEFAULT,
-    parameter int unsigned DEPTH = 32
+    parameter int unsigned DEPTH = 32,
+    localparam int unsigned HalfCopies = 2 * NARROW_W / 128
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // Only the layout fields and the tag are read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_slots_t                  job_i,
+    input  job_slots_t                   job_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [NUM_SLOTS-1:0] abort_slots_i,
+    input  logic        [ NUM_SLOTS-1:0] abort_slots_i,
     // Demapper halves
-    input  logic                        llr_valid_i,
-    input  logic        [   SLOT_W-1:0] llr_slot_i,
-    input  logic                        llr_half_i,
-    input  logic                        llr_last_half_i,
-    input  logic                        llr_first_i,
-    input  logic                        llr_last_symbol_i,
-    input  logic                        llr_last_job_i,
-    input  logic        [ NARROW_W-1:0] llr_data_i,
-    output logic                        llr_credit_o,
+    input  logic                         llr_valid_i,
+    input  logic        [    SLOT_W-1:0] llr_slot_i,
+    input  logic        [HalfCopies-1:0] llr_half_copy_i,
+    input  logic                         llr_last_half_i,
+    input  logic                         llr_first_i,
+    input  logic                         llr_last_symbol_i,
+    input  logic                         llr_last_job_i,
+    input  logic        [  NARROW_W-1:0] llr_data_i,
+    output logic                         llr_credit_o,
     // Stream
-    output narrow_out_t                 llr_o,
-    input  logic                        llr_tready_i,
-    output logic        [          1:0] llr_re_gone_o,
+    output narrow_out_t                  llr_o,
+    input  logic                         llr_tready_i,
+    output logic        [           1:0] llr_re_gone_o,
     // Job end
-    input  logic                        end_busy_i,
-    output logic                        llr_end_push_o,
-    output logic                        llr_out_valid_o,
-    output logic        [   SLOT_W-1:0] llr_out_slot_o,
-    output logic                        llr_out_re_first_o,
-    output logic                        llr_out_re_end_o,
-    output logic                        llr_out_job_end_o,
-    output logic                        llr_fire_o,
-    output logic                        llr_drop_o,
-    output logic                        llr_close_needed_o
+    input  logic                         end_busy_i,
+    output logic                         llr_end_push_o,
+    output logic                         llr_out_valid_o,
+    output logic        [    SLOT_W-1:0] llr_out_slot_o,
+    output logic                         llr_out_re_first_o,
+    output logic                         llr_out_re_end_o,
+    output logic                         llr_out_job_end_o,
+    output logic                         llr_fire_o,
+    output logic                         llr_drop_o,
+    output logic                         llr_close_needed_o
 );
 
   localparam int unsigned UnitW = 16;  // two LLR bytes, the smallest step of a layer
@@ -48,6 +49,8 @@ module ldg_formatter_llr
   localparam int unsigned ShiftW = $clog2(Units);
   localparam int unsigned BeatBytes = NARROW_W / 8;
   localparam int unsigned ByteCountW = $clog2(2 * BeatBytes + 1);
+  localparam int unsigned CopyW = 128;
+  localparam int unsigned BeatCopies = NARROW_W / CopyW;
 
   if (CFG.max_layers > MAX_LAYERS) begin : gen_layer_check
     $error("ldg_formatter_llr: more layers than an RE entry holds");
@@ -171,14 +174,22 @@ module ldg_formatter_llr
   llr_meta_t pack_meta;
   layout_t llr_layout;
 
+  // The second half always follows the first in the next cycle, so the low half is simply the
+  // data of the cycle before, and its 512 registers need no write enable
   always_ff @(posedge clk_i) begin
-    if (llr_valid_i && !llr_last_half_i) begin
-      low_half_q <= llr_data_i;
-    end
+    low_half_q <= llr_data_i;
   end
 
   assign llr_layout = layout_q[llr_slot_i];
-  assign joined = llr_half_i ? {llr_data_i, low_half_q} : {{NARROW_W{1'b0}}, llr_data_i};
+  for (genvar c = 0; c < HalfCopies; c++) begin : gen_join
+    localparam int unsigned Low = (c % (HalfCopies / 2)) * 128;
+
+    if (c < HalfCopies / 2) begin : gen_low
+      assign joined[0][Low+:128] = llr_half_copy_i[c] ? low_half_q[Low+:128] : llr_data_i[Low+:128];
+    end else begin : gen_high
+      assign joined[1][Low+:128] = llr_half_copy_i[c] ? llr_data_i[Low+:128] : '0;
+    end
+  end
   assign pack_valid = llr_valid_i && llr_last_half_i;
   assign pack_meta = '{
           slot: llr_slot_i,
@@ -242,8 +253,10 @@ module ldg_formatter_llr
       .credit_o    (llr_credit_o)
   );
 
-  // Split an RE into beats
+  // Split an RE into beats. The beat select of TDATA has one copy per 128 bits.
   logic llr_beat_q;
+  logic [BeatCopies-1:0] beat_copy_q;
+  logic [NARROW_W-1:0] beat_data;
   logic llr_two_beats;
   logic llr_re_end;
   llr_beat_t llr_beat;
@@ -253,7 +266,7 @@ module ldg_formatter_llr
   assign llr_two_beats = llr_head.meta.bytes > ByteCountW'(BeatBytes);
   assign llr_re_end = !llr_two_beats || llr_beat_q;
   assign llr_beat = '{
-          tdata: llr_beat_q ? llr_head.data[2*NARROW_W-1:NARROW_W] : llr_head.data[NARROW_W-1:0],
+          tdata: beat_data,
           tkeep:
           keep_of
           (
@@ -281,6 +294,23 @@ module ldg_formatter_llr
     end else if (llr_push) begin
       llr_beat_q <= !llr_re_end;
     end
+  end
+
+  for (genvar c = 0; c < BeatCopies; c++) begin : gen_beat_copy
+    localparam int unsigned Low = c * CopyW;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        beat_copy_q[c] <= 1'b0;
+      end else if (llr_head_aborted) begin
+        beat_copy_q[c] <= 1'b0;
+      end else if (llr_push) begin
+        beat_copy_q[c] <= !llr_re_end;
+      end
+    end
+
+    assign beat_data[Low+:CopyW] = beat_copy_q[c] ? llr_head.data[NARROW_W+Low+:CopyW] :
+        llr_head.data[Low+:CopyW];
   end
 
   // Output buffer and port
@@ -342,6 +372,9 @@ module ldg_formatter_llr
                      llr_o.tvalid && !llr_o.tkeep[k] |-> llr_o.tdata[8*k+:8] == '0)
     else $error("ldg_formatter_llr: unused byte %0d not zero", k);
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_copy_q == {BeatCopies{llr_beat_q}})
+  else $error("ldg_formatter_llr: copies of the beat select disagree");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    llr_head_valid |-> llr_head.meta.bytes != '0)

@@ -34,6 +34,8 @@ module ldg_out
   localparam int unsigned PreDepth = 16;  // beat entries, covers a loop of about 8 cycles
   localparam int unsigned CreditW = 6;
   localparam int unsigned PendingW = 8;
+  localparam int unsigned AntPerCopy = 2;
+  localparam int unsigned DownCopies = HalfAnt / AntPerCopy;
 
   // ---------------------------------------------------------------------------
   // Router
@@ -91,6 +93,31 @@ module ldg_out
   assign take_llr_credit = issue && !rel_downlink && !half_q;
   assign take_pre_credits = issue && rel_downlink && !half_q;
 
+  // Half select of the issue registers, one copy per layer of the uplink word (81 pins) and per
+  // two antennas of the downlink word (80 pins)
+  logic [HalfLayers-1:0] half_up_copy_q;
+  logic [DownCopies-1:0] half_down_copy_q;
+
+  for (genvar c = 0; c < HalfLayers; c++) begin : gen_half_up_copy
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        half_up_copy_q[c] <= 1'b0;
+      end else if (issue) begin
+        half_up_copy_q[c] <= !last_half;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < DownCopies; c++) begin : gen_half_down_copy
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        half_down_copy_q[c] <= 1'b0;
+      end else if (issue) begin
+        half_down_copy_q[c] <= !last_half;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       half_q <= 1'b0;
@@ -146,12 +173,19 @@ module ldg_out
       issue_last_symbol_q <= rel_i.last_of_symbol;
       issue_last_job_q    <= rel_i.last_of_job;
     end
-    if (issue && !rel_downlink) begin
-      issue_z_q     <= half_q ? rel_z[MAX_LAYERS-1:HalfLayers] : rel_z[HalfLayers-1:0];
-      issue_param_q <= half_q ? rel_demap[MAX_LAYERS-1:HalfLayers] : rel_demap[HalfLayers-1:0];
+    for (int unsigned l = 0; l < HalfLayers; l++) begin
+      if (issue && !rel_downlink) begin
+        issue_z_q[l]     <= half_up_copy_q[l] ? rel_z[HalfLayers+l] : rel_z[l];
+        issue_param_q[l] <= half_up_copy_q[l] ? rel_demap[HalfLayers+l] : rel_demap[l];
+      end
+    end
+    for (int unsigned a = 0; a < HalfAnt; a++) begin
+      if (issue && rel_downlink) begin
+        issue_t_q[a] <= half_down_copy_q[a/AntPerCopy] ? rel_down_payload.t[HalfAnt+a] :
+            rel_down_payload.t[a];
+      end
     end
     if (issue && rel_downlink) begin
-      issue_t_q <= half_q ? rel_down_payload.t[MAX_ANT-1:HalfAnt] : rel_down_payload.t[HalfAnt-1:0];
       issue_isqrt_mant_q <= rel_down_payload.isqrt_mant;
       issue_isqrt_exp_q <= rel_down_payload.isqrt_exp;
       issue_zero_q <= rel_down_payload.zero;
@@ -164,7 +198,7 @@ module ldg_out
 
   logic demap_valid;
   logic [SLOT_W-1:0] demap_slot;
-  logic demap_half;
+  logic [2*NARROW_W/128-1:0] demap_half;
   logic demap_last_half;
   logic demap_first;
   logic demap_last_symbol;
@@ -191,7 +225,7 @@ module ldg_out
       .in_param_i       (issue_param_q),
       .out_valid_o      (demap_valid),
       .out_slot_o       (demap_slot),
-      .out_half_o       (demap_half),
+      .out_half_copy_o  (demap_half),
       .out_last_half_o  (demap_last_half),
       .out_first_o      (demap_first),
       .out_last_symbol_o(demap_last_symbol),
@@ -255,7 +289,7 @@ module ldg_out
       .abort_idle_o     (formatter_abort_idle),
       .llr_valid_i      (demap_valid),
       .llr_slot_i       (demap_slot),
-      .llr_half_i       (demap_half),
+      .llr_half_copy_i  (demap_half),
       .llr_last_half_i  (demap_last_half),
       .llr_first_i      (demap_first),
       .llr_last_symbol_i(demap_last_symbol),
@@ -310,9 +344,41 @@ module ldg_out
   )])
   else $error("ldg_out: release changed while stalled");
 
+  // Halves as the datapaths receive them. A half issued while its slot is aborted must be the
+  // second half of an RE whose first half came in the cycle before and was issued outside the
+  // abort, because no other result of an aborted job may reach the streams.
+  logic entry;
+  logic [NUM_SLOTS-1:0] entry_aborted_q;
+  logic owed_q;
+  logic owed_clean_q;
+  logic [SLOT_W-1:0] owed_slot_q;
+
+  assign entry = demap_valid_q || precode_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_aborted_q <= '0;
+      owed_q <= 1'b0;
+      owed_clean_q <= 1'b0;
+      owed_slot_q <= '0;
+    end else begin
+      entry_aborted_q <= abort_i.slots;
+      owed_q <= entry && !issue_last_half_q;
+      if (entry) begin
+        owed_clean_q <= !entry_aborted_q[issue_slot_q];
+        owed_slot_q  <= issue_slot_q;
+      end
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rel_ready_o && rel_valid_i |-> !abort_i.slots[rel_i.slot])
-  else $error("ldg_out: release of an aborted slot taken");
+                   entry && entry_aborted_q[issue_slot_q] |->
+                   owed_q && owed_clean_q && owed_slot_q == issue_slot_q && issue_last_half_q)
+  else $error("ldg_out: half of an aborted slot issued that no RE in flight owed");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   half_up_copy_q == {HalfLayers{half_q}} && half_down_copy_q == {DownCopies{half_q}})
+  else $error("ldg_out: copies of the half select disagree");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i.slots != '0 |-> abort_i.active)
   else $error("ldg_out: aborted slots outside an abort");

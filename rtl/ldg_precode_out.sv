@@ -85,10 +85,11 @@ module ldg_precode_out
     end
   end
 
-  // Stage 1: gain, shift and the mask of active antennas
+  // Stage 1: gain, shift and the mask of active antennas. The gain has one copy per antenna,
+  // which feeds that antenna's two multipliers.
   logic [AMP_W-1:0] gain;
   logic [ShiftW:0] shift_full;
-  logic [AMP_W-1:0] gain_q;
+  logic [HalfAnt-1:0][AMP_W-1:0] gain_copy_q;
   logic [ShiftW-1:0] shift_q;
   logic signed [RES_W-1:0] part_q[Parts];
   logic [Parts-1:0] keep_q[1:3];
@@ -98,9 +99,9 @@ module ldg_precode_out
   assign shift_full = (ShiftW + 1)'(in_isqrt_exp_i) + (ShiftW + 1)'(1);
 
   always_ff @(posedge clk_i) begin
-    gain_q  <= gain;
     shift_q <= (shift_full > (ShiftW + 1)'(ShiftMax)) ? ShiftW'(ShiftMax) : ShiftW'(shift_full);
     for (int unsigned a = 0; a < HalfAnt; a++) begin
+      gain_copy_q[a] <= gain;
       part_q[2*a] <= in_t_i[a].i;
       part_q[2*a+1] <= in_t_i[a].q;
       keep_q[1][2*a] <= !in_zero_i && ANT_W'({in_half_i, 5'(a)}) < ANT_W'(antennas_of(
@@ -114,14 +115,16 @@ module ldg_precode_out
     keep_q[3] <= keep_q[2];
   end
 
-  // Stage 2: scale
+  // Stage 2: scale. Each antenna has its own copy of the shift for stage 3.
   logic signed [ProdW-1:0] prod_q[Parts];
-  logic [ShiftW-1:0] shift2_q;
+  logic [HalfAnt-1:0][ShiftW-1:0] shift_copy_q;
 
   always_ff @(posedge clk_i) begin
-    shift2_q <= shift_q;
     for (int unsigned c = 0; c < Parts; c++) begin
-      prod_q[c] <= ProdW'(part_q[c]) * signed'(ProdW'({1'b0, gain_q}));
+      prod_q[c] <= ProdW'(part_q[c]) * signed'(ProdW'({1'b0, gain_copy_q[c/2]}));
+    end
+    for (int unsigned a = 0; a < HalfAnt; a++) begin
+      shift_copy_q[a] <= shift_q;
     end
   end
 
@@ -130,7 +133,7 @@ module ldg_precode_out
 
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < Parts; c++) begin
-      wide_q[c] <= prod_q[c] >>> shift2_q;
+      wide_q[c] <= prod_q[c] >>> shift_copy_q[c/2];
     end
   end
 
@@ -204,6 +207,11 @@ module ldg_precode_out
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    in_valid_i && !in_half_i |=> in_valid_i && in_half_i)
   else $error("ldg_precode_out: first half not followed by the second");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   gain_copy_q == {HalfAnt{gain_copy_q[0]}} &&
+                   shift_copy_q == {HalfAnt{shift_copy_q[0]}})
+  else $error("ldg_precode_out: copies of the gain or shift disagree");
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : gen_abort_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) abort_slots_i[s] && $past(
