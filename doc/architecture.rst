@@ -1021,6 +1021,50 @@ output-buffer entry behind the beat on offer, which itself leaves and is
 counted. A job none of whose REs was counted reports zero, because a slot's
 counts show only after the job's first RE has restarted them.
 
+Wide words on the output side are steered as in the lane (see Lane inputs
+and fan-out). Every register whose bit selects or enables a wide word has
+one copy per group of about 128 loads, named ``*_copy_q`` and kept apart in
+synthesis. Each copy has the same inputs as the register it copies, and an
+assertion checks that they agree. The copies change no timing at the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 32 24
+
+   * - register
+     - copies
+     - loads per copy bit
+   * - router half select of the issue registers
+     - one per layer of the uplink word (8), one per two antennas of the
+       downlink word (16)
+     - 81 and 80 multiplexer selects
+   * - read-ahead head select and write enables of the formatter queues
+     - one per 128-bit slice of the entry (9 in each queue)
+     - 128
+   * - head and tail pointers and offer flags of the output buffers
+     - one per 128-bit slice of the beat (5 for LLRs, 9 for precoded
+       vectors)
+     - 128 (head select, write enable, port select)
+   * - beat select of an LLR entry's TDATA
+     - one per 128 bits (4)
+     - 128
+   * - demapper half flag, for joining two halves in the formatter
+     - one per 128 bits of the RE entry (8)
+     - 128
+   * - demapper reciprocal RE count (SINR terms)
+     - one per four layers (2)
+     - 128 multiplier inputs
+   * - demapper started flag of a slot's SINR means
+     - one per four layers (4 per slot)
+     - 128
+   * - precoder output gain and shift
+     - one per antenna (32)
+     - two multipliers, 74 shifter selects
+
+The formatter takes a second demapper half in the cycle after the first,
+so the low half of an RE is simply the demapper data of the cycle before.
+Its 512 registers load every cycle and need no write enable.
+
 Flow control
 ------------
 
