@@ -2,9 +2,10 @@
 // one-read one-write RAM with its own write port, so two lanes can write per cycle and lanes
 // that want the same bank are served round robin. A bank grants a lane in one cycle and takes
 // and writes its result in the next, from the registered grant, while the lane still holds it.
-// The reader releases the head entry once it is written, through a two-entry output buffer, and
-// returns one credit per release. During an abort the head skips entries of aborted slots two
-// at a time, and the output buffer drops them, each returning its credit.
+// The reader issues the head entry once it is written, the RAM registers the request by its
+// macros and returns the word two cycles later into a three-entry output buffer, and every
+// release returns one credit. During an abort the head skips entries of aborted slots two at a
+// time, and the output buffer drops them, each returning its credit.
 module ldg_reorder
   import ldg_pkg::*;
 #(
@@ -40,7 +41,12 @@ module ldg_reorder
   localparam int unsigned IdxW = $clog2(Depth);
   localparam int unsigned NumBanks = 2;
   localparam int unsigned BankDepth = Depth / NumBanks;
-  localparam int unsigned OutDepth = 2;
+  localparam int unsigned RamLatency = 2;
+  localparam int unsigned OutDepth = RamLatency + 1;
+  localparam int unsigned OutPtrW = $clog2(OutDepth);
+  localparam int unsigned OutCntW = $clog2(OutDepth + 1);
+  localparam int unsigned GroupBits = 128;
+  localparam int unsigned WordGroups = (PAYLOAD_W + GroupBits - 1) / GroupBits;
 
   if (Depth < 4 || 2 ** IdxW != Depth || IdxW > SEQ_W) begin : gen_depth_check
     $error("ldg_reorder: depth must be a power of two from 4 up to 2^SEQ_W");
@@ -53,6 +59,20 @@ module ldg_reorder
     logic last_of_job;
   } side_t;
 
+  localparam int unsigned SideW = $bits(side_t);
+
+  // Copies of the head pointer, one for each select over all entries
+  localparam int unsigned HeadWritten = 0;
+  localparam int unsigned HeadSkip = 1;
+  localparam int unsigned HeadSkipNext = 2;
+  localparam int unsigned HeadClear = 3;
+  localparam int unsigned HeadSide = 4;
+  localparam int unsigned HeadCopies = HeadSide + SideW;
+
+  function automatic logic [OutPtrW-1:0] out_next(logic [OutPtrW-1:0] pointer);
+    return (32'(pointer) == OutDepth - 1) ? '0 : pointer + OutPtrW'(1);
+  endfunction
+
   // Metadata written at admission
   side_t side_q[Depth];
   logic [Depth-1:0] admitted_q;
@@ -63,6 +83,7 @@ module ldg_reorder
   logic [NumLanes-1:0] bank_grant[NumBanks];
   logic [LaneIdxW-1:0] bank_rr_q[NumBanks];
   logic [NumLanes-1:0] grant_q[NumBanks];
+  logic [NumBanks-1:0][WordGroups-1:0][NumLanes-1:0] grant_copy_q;
   logic [IdxW-1:0] grant_seq_q[NumBanks];
   logic [SLOT_W-1:0] grant_slot_q[NumBanks];
   logic [NumLanes-1:0] lane_taken;
@@ -110,12 +131,16 @@ module ldg_reorder
       if (found) bank_grant[b][winner] = 1'b1;
     end
 
+    // The grant steers every payload bit into the bank, so each group of the word has its own
+    // copy of it
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         bank_rr_q[b] <= '0;
-        grant_q[b]   <= '0;
+        grant_q[b] <= '0;
+        grant_copy_q[b] <= '0;
       end else begin
         grant_q[b] <= bank_grant[b];
+        grant_copy_q[b] <= {WordGroups{bank_grant[b]}};
         if (found) begin
           bank_rr_q[b] <= (32'(winner) == NumLanes - 1) ? '0 : winner + LaneIdxW'(1);
         end
@@ -131,13 +156,7 @@ module ldg_reorder
 
     // Write from the registered grant. A result whose slot was aborted after the grant is
     // taken and dropped.
-    always_comb begin
-      bank_we[b] = grant_q[b] != '0 && !abort_i.slots[grant_slot_q[b]];
-      bank_wdata[b] = '0;
-      for (int unsigned l = 0; l < NumLanes; l++) begin
-        if (grant_q[b][l]) bank_wdata[b] |= res_i[l].payload;
-      end
-    end
+    assign bank_we[b] = grant_q[b] != '0 && !abort_i.slots[grant_slot_q[b]];
   end
 
   always_comb begin
@@ -146,43 +165,79 @@ module ldg_reorder
     end
   end
 
-  // Read side
+  // Read side. An entry is issued in one cycle, its request sits by the macros in the next
+  // (issue stage), and its word leaves the RAM in the one after (read stage).
   logic [IdxW-1:0] head_q;
+  logic [HeadCopies-1:0][IdxW-1:0] head_copy_q;
+  logic issue_valid_q;
+  side_t issue_side_q;
+  logic issue_bank_q;
   logic read_valid_q;
   side_t read_side_q;
   logic read_bank_q;
+  logic [WordGroups-1:0] read_bank_copy_q;
   logic [PAYLOAD_W-1:0] bank_rdata[NumBanks];
 
-  release_t out_q[OutDepth];
-  logic out_rd_q;
-  logic out_wr_q;
-  logic [1:0] out_cnt_q;
+  side_t out_side_q[OutDepth];
+  logic [OutPtrW-1:0] out_rd_q;
+  logic [OutPtrW-1:0] out_wr_q;
+  logic [OutDepth-1:0][WordGroups-1:0] out_read_copy_q;
+  logic [OutDepth-1:0][WordGroups-1:0] out_write_copy_q;
+  logic [OutCntW-1:0] out_cnt_q;
+  logic [OutDepth-1:0] out_held;
+  logic [PAYLOAD_W-1:0] out_payload;
   logic rel_fire;
   logic read_issue;
 
   // Aborted entries at the head and in the output buffer
+  logic [Depth-1:0] entry_aborted;
   logic [IdxW-1:0] head_next;
+  logic [IdxW-1:0] head_step;
+  logic [IdxW-1:0] skip_next_index;
   logic skip_head;
   logic skip_next;
   logic out_drop;
   logic out_pop;
+  logic [OutPtrW-1:0] out_rd_next;
+  logic [OutPtrW-1:0] out_wr_next;
+  side_t head_side;
 
-  assign head_next = head_q + IdxW'(1);
-  assign skip_head = admitted_q[head_q] && abort_i.slots[side_q[head_q].slot];
-  assign skip_next = skip_head && admitted_q[head_next] && abort_i.slots[side_q[head_next].slot];
-  assign out_drop = out_cnt_q != '0 && abort_i.slots[out_q[out_rd_q].slot];
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      entry_aborted[i] = admitted_q[i] && abort_i.slots[side_q[i].slot];
+    end
+  end
+
+  assign skip_next_index = head_copy_q[HeadSkipNext] + IdxW'(1);
+  assign skip_head = entry_aborted[head_copy_q[HeadSkip]];
+  assign skip_next = skip_head && entry_aborted[skip_next_index];
+  assign out_drop = out_cnt_q != '0 && abort_i.slots[out_side_q[out_rd_q].slot];
   assign out_pop = rel_fire || out_drop;
 
   assign rel_fire = rel_valid_o && rel_ready_i;
-  assign read_issue = written_q[head_q] && !skip_head &&
-      (32'(out_cnt_q) + 32'(read_valid_q) < OutDepth + 32'(out_pop));
+  assign read_issue = written_q[head_copy_q[HeadWritten]] && !skip_head &&
+      (32'(out_cnt_q) + 32'(issue_valid_q) + 32'(read_valid_q) < OutDepth + 32'(out_pop));
+
+  assign head_next = head_q + IdxW'(1);
+  assign head_step = skip_next ? head_q + IdxW'(2) : (read_issue || skip_head) ? head_next : head_q;
+  assign out_rd_next = out_pop ? out_next(out_rd_q) : out_rd_q;
+  assign out_wr_next = read_valid_q ? out_next(out_wr_q) : out_wr_q;
+
+  always_comb begin
+    head_side.slot = side_q[head_copy_q[HeadSide]].slot;
+    head_side.first_of_job = side_q[head_copy_q[HeadSide+1]].first_of_job;
+    head_side.last_of_symbol = side_q[head_copy_q[HeadSide+2]].last_of_symbol;
+    head_side.last_of_job = side_q[head_copy_q[HeadSide+3]].last_of_job;
+  end
 
   for (genvar b = 0; b < NumBanks; b++) begin : gen_ram
     ldg_ram_1r1w #(
-        .WIDTH(PAYLOAD_W),
-        .DEPTH(BankDepth)
+        .WIDTH       (PAYLOAD_W),
+        .DEPTH       (BankDepth),
+        .READ_LATENCY(RamLatency)
     ) u_ram (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .rd_en_i  (read_issue && head_q[0] == 1'(b)),
         .rd_addr_i(head_q[IdxW-1:1]),
         .rd_data_o(bank_rdata[b]),
@@ -197,9 +252,14 @@ module ldg_reorder
       admitted_q <= '0;
       written_q <= '0;
       head_q <= '0;
+      head_copy_q <= '0;
+      issue_valid_q <= 1'b0;
+      issue_side_q <= '0;
+      issue_bank_q <= 1'b0;
       read_valid_q <= 1'b0;
       read_side_q <= '0;
       read_bank_q <= 1'b0;
+      read_bank_copy_q <= '0;
     end else begin
       if (meta_valid_i) begin
         admitted_q[meta_i.seq[IdxW-1:0]] <= 1'b1;
@@ -207,23 +267,26 @@ module ldg_reorder
       for (int unsigned b = 0; b < NumBanks; b++) begin
         if (bank_we[b]) written_q[grant_seq_q[b]] <= 1'b1;
       end
-      read_valid_q <= read_issue;
-      if (read_issue) begin
-        written_q[head_q] <= 1'b0;
-        admitted_q[head_q] <= 1'b0;
-        read_side_q <= side_q[head_q];
-        read_bank_q <= head_q[0];
-        head_q <= head_next;
-      end
-      if (skip_head) begin
-        written_q[head_q] <= 1'b0;
-        admitted_q[head_q] <= 1'b0;
-        head_q <= skip_next ? head_q + IdxW'(2) : head_next;
+      if (read_issue || skip_head) begin
+        written_q[head_copy_q[HeadClear]]  <= 1'b0;
+        admitted_q[head_copy_q[HeadClear]] <= 1'b0;
       end
       if (skip_next) begin
-        written_q[head_next]  <= 1'b0;
-        admitted_q[head_next] <= 1'b0;
+        written_q[head_copy_q[HeadClear]+IdxW'(1)]  <= 1'b0;
+        admitted_q[head_copy_q[HeadClear]+IdxW'(1)] <= 1'b0;
       end
+      head_q <= head_step;
+      head_copy_q <= {HeadCopies{head_step}};
+
+      issue_valid_q <= read_issue;
+      if (read_issue) begin
+        issue_side_q <= head_side;
+        issue_bank_q <= head_q[0];
+      end
+      read_valid_q <= issue_valid_q;
+      read_side_q <= issue_side_q;
+      read_bank_q <= issue_bank_q;
+      read_bank_copy_q <= {WordGroups{issue_bank_q}};
     end
   end
 
@@ -238,47 +301,104 @@ module ldg_reorder
     end
   end
 
-  // Output buffer
+  // Output buffer. Its pointers steer every bit of a word, so each group of the word has its
+  // own one-hot copy of them. A write copy is set a cycle ahead, from the issue stage.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_rd_q  <= 1'b0;
-      out_wr_q  <= 1'b0;
+      out_rd_q <= '0;
+      out_wr_q <= '0;
+      out_read_copy_q <= {{(OutDepth - 1) * WordGroups{1'b0}}, {WordGroups{1'b1}}};
+      out_write_copy_q <= '0;
       out_cnt_q <= '0;
-      credit_o  <= '0;
+      credit_o <= '0;
     end else begin
-      out_cnt_q <= out_cnt_q + 2'(read_valid_q) - 2'(out_pop);
-      if (read_valid_q) out_wr_q <= !out_wr_q;
-      if (out_pop) out_rd_q <= !out_rd_q;
+      out_cnt_q <= out_cnt_q + OutCntW'(read_valid_q) - OutCntW'(out_pop);
+      out_wr_q <= out_wr_next;
+      out_rd_q <= out_rd_next;
+      for (int unsigned k = 0; k < OutDepth; k++) begin
+        out_read_copy_q[k]  <= {WordGroups{out_rd_next == OutPtrW'(k)}};
+        out_write_copy_q[k] <= {WordGroups{issue_valid_q && out_wr_next == OutPtrW'(k)}};
+      end
       credit_o <= CreditRetW'(out_pop) + CreditRetW'(skip_head) + CreditRetW'(skip_next);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (read_valid_q) begin
-      out_q[out_wr_q] <= '{
-          slot: read_side_q.slot,
-          last_of_symbol: read_side_q.last_of_symbol,
-          last_of_job: read_side_q.last_of_job,
-          first_of_job: read_side_q.first_of_job,
-          payload: bank_rdata[read_bank_q]
-      };
+      out_side_q[out_wr_q] <= read_side_q;
     end
   end
 
-  assign rel_o = out_q[out_rd_q];
+  for (genvar g = 0; g < WordGroups; g++) begin : gen_word
+    localparam int unsigned First = g * GroupBits;
+    localparam int unsigned Bits = (PAYLOAD_W - First < GroupBits) ? PAYLOAD_W - First : GroupBits;
+
+    logic [OutDepth-1:0][Bits-1:0] word_q;
+    logic [NumBanks-1:0][Bits-1:0] write_slice;
+    logic [Bits-1:0] read_slice;
+    logic [Bits-1:0] release_slice;
+
+    // Bank write data
+    always_comb begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        write_slice[b] = '0;
+        for (int unsigned l = 0; l < NumLanes; l++) begin
+          if (grant_copy_q[b][g][l]) write_slice[b] |= res_i[l].payload[First+:Bits];
+        end
+      end
+    end
+
+    for (genvar b = 0; b < NumBanks; b++) begin : gen_bank_slice
+      assign bank_wdata[b][First+:Bits] = write_slice[b];
+    end
+
+    // Output words
+    assign read_slice = read_bank_copy_q[g] ? bank_rdata[1][First+:Bits] :
+        bank_rdata[0][First+:Bits];
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned k = 0; k < OutDepth; k++) begin
+        if (out_write_copy_q[k][g]) word_q[k] <= read_slice;
+      end
+    end
+
+    always_comb begin
+      release_slice = '0;
+      for (int unsigned k = 0; k < OutDepth; k++) begin
+        if (out_read_copy_q[k][g]) release_slice |= word_q[k];
+      end
+    end
+
+    assign out_payload[First+:Bits] = release_slice;
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < OutDepth; k++) begin
+      logic [OutPtrW-1:0] distance;
+      distance = (k >= 32'(out_rd_q)) ? OutPtrW'(k - 32'(out_rd_q)) :
+          OutPtrW'(k + OutDepth - 32'(out_rd_q));
+      out_held[k] = 32'(distance) < 32'(out_cnt_q);
+    end
+  end
+
+  assign rel_o = '{
+          slot: out_side_q[out_rd_q].slot,
+          last_of_symbol: out_side_q[out_rd_q].last_of_symbol,
+          last_of_job: out_side_q[out_rd_q].last_of_job,
+          first_of_job: out_side_q[out_rd_q].first_of_job,
+          payload: out_payload
+      };
   assign rel_valid_o = out_cnt_q != '0 && !abort_i.slots[rel_o.slot];
 
   // Entries of aborted slots still held, and credits not yet returned
-  logic [Depth-1:0] entry_aborted;
   logic out_aborted;
 
   always_comb begin
-    for (int unsigned i = 0; i < Depth; i++) begin
-      entry_aborted[i] = admitted_q[i] && abort_i.slots[side_q[i].slot];
-    end
-    out_aborted = (out_cnt_q != '0 && abort_i.slots[out_q[out_rd_q].slot]) ||
-        (out_cnt_q == 2'd2 && abort_i.slots[out_q[!out_rd_q].slot]) ||
+    out_aborted = (issue_valid_q && abort_i.slots[issue_side_q.slot]) ||
         (read_valid_q && abort_i.slots[read_side_q.slot]);
+    for (int unsigned k = 0; k < OutDepth; k++) begin
+      if (out_held[k] && abort_i.slots[out_side_q[k].slot]) out_aborted = 1'b1;
+    end
     for (int unsigned b = 0; b < NumBanks; b++) begin
       if (grant_q[b] != '0 && abort_i.slots[grant_slot_q[b]]) out_aborted = 1'b1;
     end
@@ -351,8 +471,39 @@ module ldg_reorder
   // verilator lint_off UNUSEDSIGNAL
   logic reorder_empty;
   // verilator lint_on UNUSEDSIGNAL
-  assign reorder_empty = admitted_q == '0 && written_q == '0 && out_cnt_q == '0 && !read_valid_q &&
-      credit_o == '0 && grant_q[0] == '0 && grant_q[1] == '0;
+  assign reorder_empty = admitted_q == '0 && written_q == '0 && out_cnt_q == '0 &&
+      !issue_valid_q && !read_valid_q && credit_o == '0 && grant_q[0] == '0 && grant_q[1] == '0;
+
+  // Copies agree with their own register
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_copy_q == {HeadCopies{head_q}})
+  else $error("ldg_reorder: head pointer copies differ");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_bank_copy_q == {WordGroups{read_bank_q}})
+  else $error("ldg_reorder: read bank copies differ");
+
+  for (genvar k = 0; k < OutDepth; k++) begin : gen_out_copy_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_read_copy_q[k] == {WordGroups{out_rd_q == OutPtrW'(k)}})
+    else $error("ldg_reorder: output read pointer copies differ for entry %0d", k);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_write_copy_q[k] == {WordGroups{read_valid_q && out_wr_q == OutPtrW'(k)}})
+    else $error("ldg_reorder: output write enable copies differ for entry %0d", k);
+  end
+
+  // Output buffer pointers and the read pipeline
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(out_rd_q) < OutDepth && 32'(out_wr_q) < OutDepth)
+  else $error("ldg_reorder: output buffer pointer out of range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(out_wr_q) == (32'(out_rd_q) + 32'(out_cnt_q)) % OutDepth)
+  else $error("ldg_reorder: output buffer count and pointers disagree");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(out_cnt_q) + 32'(issue_valid_q) + 32'(read_valid_q) <= OutDepth)
+  else $error("ldg_reorder: more reads in flight than the output buffer holds");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_unexpected == '0)
   else $error("ldg_reorder: result for a sequence number not admitted or already written");
@@ -371,6 +522,10 @@ module ldg_reorder
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_q[b]))
     else $error("ldg_reorder: bank %0d granted more than one lane", b);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        grant_copy_q[b] == {WordGroups{grant_q[b]}})
+    else $error("ldg_reorder: bank %0d grant copies differ", b);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         bank_we[b] |-> grant_seq_q[b][0] == 1'(b))
@@ -525,12 +680,14 @@ module ldg_reorder
   int unsigned abort_age_q;
 
   always_comb begin
-    abort_left = (out_cnt_q != '0 && abort_slots_q[out_q[out_rd_q].slot]) ||
-        (out_cnt_q == 2'd2 && abort_slots_q[out_q[!out_rd_q].slot]) ||
+    abort_left = (issue_valid_q && abort_slots_q[issue_side_q.slot]) ||
         (read_valid_q && abort_slots_q[read_side_q.slot]);
-    abort_all = !(out_cnt_q != '0 && !abort_i.slots[out_q[out_rd_q].slot]) &&
-        !(out_cnt_q == 2'd2 && !abort_i.slots[out_q[!out_rd_q].slot]) &&
+    abort_all = !(issue_valid_q && !abort_i.slots[issue_side_q.slot]) &&
         !(read_valid_q && !abort_i.slots[read_side_q.slot]);
+    for (int unsigned k = 0; k < OutDepth; k++) begin
+      if (out_held[k] && abort_slots_q[out_side_q[k].slot]) abort_left = 1'b1;
+      if (out_held[k] && !abort_i.slots[out_side_q[k].slot]) abort_all = 1'b0;
+    end
     for (int unsigned i = 0; i < Depth; i++) begin
       if (admitted_q[i] && abort_slots_q[side_q[i].slot]) abort_left = 1'b1;
       if (admitted_q[i] && !abort_i.slots[side_q[i].slot]) abort_all = 1'b0;

@@ -37,12 +37,16 @@ module tb_ldg_reorder;
   localparam logic [63:0] BurstSeed = 64'h0bde_7a11_3c5e_9002;
   localparam logic [63:0] AbortSeed = 64'h0bde_7a11_3c5e_9003;
   localparam logic [63:0] PairSeed = 64'h0bde_7a11_3c5e_9004;
+  localparam logic [63:0] FlightSeed = 64'h0bde_7a11_3c5e_9005;
   localparam int PairCount = 1200;
   localparam int PairWait = 6;
 
   // The head skips two aborted entries per cycle, so a full buffer drains in Depth / 2 cycles
   // plus the output buffer and the credit register.
   localparam longint DrainLimit = longint'(Depth) / 2 + 8;
+
+  // The RAM's read takes two cycles, so the output buffer holds three words
+  localparam int OutDepth = 3;
 
   logic clk;
   logic rst_n;
@@ -154,6 +158,7 @@ module tb_ldg_reorder;
   int double_write_cycles;
   longint first_release;
   longint last_release;
+  int out_full_cycles;
 
   task automatic fail(input string message);
     failed++;
@@ -335,6 +340,7 @@ module tb_ldg_reorder;
     cycle++;
     if (!rst_n) return;
     if (writes_seen >= 2) double_write_cycles++;
+    if (int'(dut.out_cnt_q) == OutDepth) out_full_cycles++;
     observe_release();
     take_results();
     if (pair_mode) finish_pairs();
@@ -441,10 +447,45 @@ module tb_ldg_reorder;
              kept.size(), idle_cycles);
   endtask
 
+  // Abort with the read pipeline busy. With a full buffer, written out of order, the release
+  // either runs freely, so that entries sit in the issue and read stages, or is stalled, so that
+  // the output buffer is full. The slot of the entry deepest in the pipeline is aborted.
+  task automatic run_flight_abort(input string label, input bit stalled);
+    int wait_cycles;
+    logic [NUM_SLOTS-1:0] mask;
+    rng_state = FlightSeed;
+    admit_percent = 100;
+    rel_stall_percent = 100;
+    valid_gap_percent = 0;
+    max_delay = 40;
+    apply_reset();
+    admit_limit = Depth;
+    repeat (Depth + 120) step();
+    rel_stall_percent = stalled ? 100 : 0;
+    wait_cycles = 0;
+    while (wait_cycles < 100 && !(stalled ? int'(dut.out_cnt_q) == OutDepth :
+                                  dut.issue_valid_q && dut.read_valid_q)) begin
+      step();
+      wait_cycles++;
+    end
+    check(wait_cycles < 100, $sformatf("%s: read pipeline never reached its state", label));
+    mask = '0;
+    if (stalled) mask[rel.slot] = 1'b1;
+    else mask[dut.read_side_q.slot] = 1'b1;
+    $display("%s: %s: %0d in the output buffer, issue stage %0d, read stage %0d", Name, label,
+             dut.out_cnt_q, dut.issue_valid_q, dut.read_valid_q);
+    rel_stall_percent = 30;
+    run_abort(label, mask);
+    admitted = in_order.size();
+    released = 0;
+    run({"after the ", label}, in_order.size() + RandomCount / 8, 0);
+  endtask
+
   initial begin
     cycle = 0;
     passed = 0;
     failed = 0;
+    out_full_cycles = 0;
     next_tag = 0;
     pair_mode = 1'b0;
     rst_n = 1'b0;
@@ -478,8 +519,9 @@ module tb_ldg_reorder;
     check(double_write_cycles > 0, "never two writes in one cycle");
     rel_stall_percent = 0;
     run("full buffer", Depth, 0);
-    check(last_release - first_release + 1 <= longint'(Depth) + 2, $sformatf(
-          "full buffer took %0d cycles to release", last_release - first_release + 1));
+    check(last_release - first_release + 1 == longint'(Depth), $sformatf(
+          "full buffer took %0d cycles to release, not one per cycle",
+          last_release - first_release + 1));
 
     // Abort with the buffer full: results partly written, the output buffer full, both slots
     // mixed. Slot 1 is aborted and slot 0 must come out untouched and in order.
@@ -526,6 +568,12 @@ module tb_ldg_reorder;
     $display("%s: same-bank pairs: %0d pairs offered while the release was stalled", Name,
              pair_stalls);
     pair_mode = 1'b0;
+
+    // Aborts that meet reads in flight and a full output buffer
+    run_flight_abort("abort with reads in flight", 1'b0);
+    run_flight_abort("abort with the output buffer full", 1'b1);
+    check(out_full_cycles > 0, "output buffer never full under backpressure");
+    $display("%s: output buffer full in %0d cycles", Name, out_full_cycles);
 
     $display("%s: %0d passed, %0d failed", Name, passed, failed);
     if (failed == 0 && passed > 0) begin
