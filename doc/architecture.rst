@@ -932,9 +932,10 @@ sequence number. Results are written into two banks chosen by the low bit
 of the sequence number, each a 128-entry ``ldg_ram_1r1w`` with a separate
 write port, and lanes that want the same bank are served in rotating order.
 The slot and framing flags come from the dispatcher at admission. The
-reader releases the head entry once it is written, through a two-entry
-output buffer, and returns one credit per release. Because each admitted
-RE owns its entry, a lane's result is not refused for lack of space.
+reader issues the head entry once it is written, the word comes out of its
+bank two cycles later into a three-entry output buffer, and one credit
+returns per release. Because each admitted RE owns its entry, a lane's
+result is not refused for lack of space.
 
 A bank arbitrates in one cycle and writes in the next. It registers the
 one-hot grant with the sequence number and slot of the chosen result, and
@@ -949,14 +950,38 @@ next result shows only one cycle later, so one lane writes at most every
 other cycle. The round robin still grants every lane that holds a result
 at least once every ``num_lanes`` cycles. An entry can be read in the cycle
 after its write. A result that meets no other lane at its bank and finds
-the head waiting for it is therefore on offer to the output side four
-cycles after the lane first offered it (grant, write, read, output buffer).
+the head waiting for it is therefore on offer to the output side five
+cycles after the lane first offered it (grant, write, issue, read, output
+buffer).
+
+The banks use ``ldg_ram_1r1w`` at ``READ_LATENCY`` 2, so the read and the
+write requests are registered once more next to the macros, one copy per
+four macros, before they reach the 41 macros of a bank. A read issued in
+cycle t sits in the issue stage in t + 1, its word leaves the bank in the
+read stage in t + 2 and it is on offer from t + 3. The write is delayed by
+the same cycle, so a read issued after the write cycle still returns the
+new word. The reader issues when the output buffer's entries and the two
+stages together are fewer than three, counting a release in the same
+cycle. Without backpressure one entry is then always in each stage and
+one in the output buffer, and the head is released in every cycle. Under
+backpressure the output buffer fills to three and the reader waits.
 
 For example, lanes 2 and 5 offer sequence numbers 40 and 42 in cycle t,
 and the pointer of bank 0 stands at lane 3. Lane 5 is granted in t and its
 result is written in t + 1, while lane 2 is granted. Sequence number 40 is
-written in t + 2, read in t + 3 if it is the head, and offered from
-t + 5 on.
+written in t + 2, issued in t + 3 if it is the head, read in t + 4 and
+offered from t + 6 on.
+
+Every register that steers a whole 2,585-bit word has its own copy for
+each group of 128 bits of the word, so that no flop drives more than about
+130 pins. These are each bank's one-hot grant, which gates the lanes'
+payloads into the bank's write data, the bank select of the read stage and
+the output buffer's one-hot read pointer and write enables. The write
+enable copies are set a cycle ahead, from the issue stage. The head
+pointer has one copy for each select over the 256 entries (written flag,
+abort of the head and of the next entry, clearing, and each of the four
+metadata fields). The copies are named ``*_copy_q``, which synthesis keeps
+as separate cells, and assertions check that they equal their register.
 
 During an abort the reorder buffer releases nothing of an aborted slot
 from the first cycle on. An entry of the slot in the output buffer is
@@ -967,12 +992,14 @@ whether or not the lane still offers it. Entries of a slot that is not
 aborted stay in order and hold the head until they are released, so the
 drop never overtakes them. Every dropped entry returns its credit, up to
 three per cycle, so a full buffer of aborted entries drains in about
-``reorder_depth`` / 2 (128) cycles (128 with 254 entries in
+``reorder_depth`` / 2 (128) cycles (129 with 256 entries in
 ``make test-reorder``). This is the longest drain of
 the dispatcher, the lanes and the reorder buffer, well inside
 ``ABORT_DRAIN_CYCLES``.
 ``abort_idle`` is high when no admitted entry, grant, output-buffer entry
-or read of an aborted slot is left and no credit is on its way.
+or read in either stage of an aborted slot is left and no credit is on its
+way. An aborted entry already issued goes on through both stages and is
+dropped from the output buffer.
 
 ``ldg_out`` routes each released result. An uplink RE goes through the
 demapper as one half of eight layers, or two halves on consecutive cycles
