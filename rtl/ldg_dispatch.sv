@@ -55,7 +55,6 @@ module ldg_dispatch
   localparam int unsigned SpareW = $clog2(CFG.num_contexts + CFG.rx_queue_depth + 4) + 1;
   localparam int unsigned FillqDepth = 4;
   localparam int unsigned FillqCntW = $clog2(FillqDepth + 1);
-  localparam int unsigned PreCountW = 16;
 
   // Phase counter shared by all lanes
   logic [CTX_W-1:0] phase_q;
@@ -310,7 +309,10 @@ module ldg_dispatch
     end
   end
 
-  // Preprocessing passes per job slot
+`ifndef SYNTHESIS
+  // Preprocessing passes per job slot, read by the testbench
+  localparam int unsigned PreCountW = 16;
+
   logic [NUM_SLOTS-1:0][PreCountW-1:0] pre_pass_count_q;
   logic [NUM_SLOTS-1:0][PreCountW-1:0] pre_pass_count_d;
 
@@ -334,7 +336,6 @@ module ldg_dispatch
     end
   end
 
-`ifndef SYNTHESIS
   // Assertions
   localparam int unsigned Depth = CFG.reorder_depth;
   localparam int unsigned SeqIdxW = $clog2(Depth);
