@@ -41,6 +41,10 @@ module ldg_ingress
     output ingress_stats_t [NUM_SLOTS-1:0] stats_o,
     output logic           [NUM_SLOTS-1:0] stats_pending_o,
 
+    output logic [2:0]             start_beat_o,
+    output logic [2:0]             first_beat_o,
+    output logic [2:0][SLOT_W-1:0] first_slot_o,
+
     output logic abort_idle_o
 );
 
@@ -178,6 +182,8 @@ module ldg_ingress
   logic [SYM_W-1:0] rx_group;
   logic rx_last_of_group;
   logic rx_valid;
+  logic rx_start_beat;
+  logic rx_first_beat;
   logic rx_job_end;
   logic rx_started;
   logic rx_tag_error;
@@ -212,6 +218,8 @@ module ldg_ingress
       .out_last_of_group_o(rx_last_of_group),
       .out_valid_o        (rx_valid),
       .out_ready_i        (re_ready_i),
+      .start_beat_o       (rx_start_beat),
+      .first_beat_o       (rx_first_beat),
       .job_end_o          (rx_job_end),
       .started_o          (rx_started),
       .tag_error_o        (rx_tag_error),
@@ -239,6 +247,8 @@ module ldg_ingress
   logic [SYM_W-1:0] sym_group;
   logic sym_last_of_group;
   logic sym_valid;
+  logic sym_start_beat;
+  logic sym_first_beat;
   logic sym_job_end;
   logic sym_started;
   logic sym_tag_error;
@@ -273,6 +283,8 @@ module ldg_ingress
       .out_last_of_group_o(sym_last_of_group),
       .out_valid_o        (sym_valid),
       .out_ready_i        (re_ready_i),
+      .start_beat_o       (sym_start_beat),
+      .first_beat_o       (sym_first_beat),
       .job_end_o          (sym_job_end),
       .started_o          (sym_started),
       .tag_error_o        (sym_tag_error),
@@ -315,6 +327,8 @@ module ldg_ingress
   logic [LAYER_W-1:0] chan_item;
   logic [BUNDLE_W-1:0] chan_group;
   logic chan_last_of_group;
+  logic chan_start_beat;
+  logic chan_first_beat;
   logic chan_job_end;
   logic chan_started;
   logic chan_tag_error;
@@ -349,6 +363,8 @@ module ldg_ingress
       .out_last_of_group_o(chan_last_of_group),
       .out_valid_o        (col_valid_o),
       .out_ready_i        (col_ready_i),
+      .start_beat_o       (chan_start_beat),
+      .first_beat_o       (chan_first_beat),
       .job_end_o          (chan_job_end),
       .started_o          (chan_started),
       .tag_error_o        (chan_tag_error),
@@ -491,6 +507,12 @@ module ldg_ingress
   end
 
   assign stats_o = stats_q;
+
+  // Start beats and first beats for the job engine's cycle count, in the order received
+  // vectors, channel columns, layer symbols
+  assign start_beat_o = {sym_start_beat, chan_start_beat, rx_start_beat};
+  assign first_beat_o = {sym_first_beat, chan_first_beat, rx_first_beat};
+  assign first_slot_o = {re_slot_q, chan_slot_q, re_slot_q};
 
   // A slot's statistics are final only once no saturation count of its REs is on its way. The
   // engine waits for this before it takes an aborted job's statistics, because the output side

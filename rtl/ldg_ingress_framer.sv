@@ -44,6 +44,11 @@ module ldg_ingress_framer
     output logic               out_valid_o,
     input  logic               out_ready_i,
 
+    // Start beat taken into the hold register, and a held start beat taken as the current
+    // job's first beat
+    output logic start_beat_o,
+    output logic first_beat_o,
+
     // Events of the current job
     output logic job_end_o,
     output logic started_o,
@@ -201,6 +206,7 @@ module ldg_ingress_framer
     item_d          = item_q;
     group_d         = group_q;
     hold_load       = 1'b0;
+    first_beat_o    = 1'b0;
     job_end_o       = 1'b0;
     started_o       = 1'b0;
     tag_error_o     = 1'b0;
@@ -274,8 +280,9 @@ module ldg_ingress_framer
       if (!job_valid_i) begin
         if (hold_cancelled) hold_d = HOLD_EMPTY;
       end else if (!started_q && hold_tag_q == job_tag_i) begin
-        started_d = 1'b1;
-        started_o = 1'b1;
+        started_d    = 1'b1;
+        started_o    = 1'b1;
+        first_beat_o = 1'b1;
         sync_d    = SYNC_STEP;
         hold_d    = TWO_BEATS ? HOLD_BEAT0 : HOLD_ITEM;
       end else if (next_valid_i && hold_tag_q == next_tag_i) begin
@@ -307,6 +314,8 @@ module ldg_ingress_framer
       framing_error_o = 1'b0;
     end
   end
+
+  assign start_beat_o = hold_load && in_sof_i;
 
   // State
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -31,8 +31,9 @@ module ldg_job_engine #(
     input logic [ldg_pkg::NUM_SLOTS-1:0] ingress_pending_i,
     input ldg_pkg::output_stats_t [ldg_pkg::NUM_SLOTS-1:0] output_stats_i,
     input logic [15:0] zero_columns_i[ldg_pkg::NUM_SLOTS],
-    input logic [2:0] sof_valid_i,
-    input logic [2:0][ldg_pkg::TAG_W-1:0] sof_tag_i,
+    input logic [2:0] start_beat_i,
+    input logic [2:0] first_beat_i,
+    input logic [2:0][ldg_pkg::SLOT_W-1:0] first_slot_i,
     output logic cancel_valid_o,
     output logic [ldg_pkg::TAG_W-1:0] cancel_tag_o,
     output logic uncancel_valid_o,
@@ -56,6 +57,9 @@ module ldg_job_engine #(
 
   // Start-of-job beats are watched on the received-vector, channel and layer-symbol streams
   localparam int unsigned InputStreams = 3;
+  localparam int unsigned RxStream = 0;
+  localparam int unsigned ChanStream = 1;
+  localparam int unsigned SymStream = 2;
 
   // Cycles from the output side's last beat to its done report
   localparam logic [31:0] DoneLatency = 32'd1;
@@ -490,128 +494,94 @@ module ldg_job_engine #(
     end
   end
 
-  // Cycle count per slot, from the first accepted input beat to the last output beat. A
-  // start-of-job beat can be taken (and held by the ingress) before its descriptor has been
-  // accepted, so such a beat is stamped per stream and claimed when its job is loaded. Only the
-  // first beat of a tag is kept, so the stamp is the job's earliest.
+  // Cycle count per slot, from the job's first input beat to its last output beat. The ingress
+  // can hold a start beat for a while before it takes it as a job's first beat, or drop it, so we
+  // stamp every start beat as the port accepts it and hand the stamp to the job only when the
+  // ingress takes the beat as that job's first. The RE side (received vectors or layer symbols)
+  // and the channel columns each take one first beat per job, and the earlier one counts.
   logic [31:0] now_q;
-  logic [InputStreams-1:0] early_valid_q;
-  logic [TAG_W-1:0] early_tag_q[InputStreams];
-  logic [31:0] early_time_q[InputStreams];
-  logic [NUM_SLOTS-1:0] started_q;
-  logic [31:0] start_time_q[NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] slot_hit;
-  logic [InputStreams-1:0] claimed;
-  logic [InputStreams-1:0] duplicate;
-  logic [InputStreams-1:0] load_match;
-  logic load_hit;
-  logic [31:0] load_time;
-  logic [TAG_W-1:0] load_tag;
+  logic [31:0] beat_time_q[InputStreams];
+  logic [NUM_SLOTS-1:0] re_started_q;
+  logic [NUM_SLOTS-1:0] chan_started_q;
+  logic [31:0] re_start_q[NUM_SLOTS];
+  logic [31:0] chan_start_q[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] re_first;
+  logic [NUM_SLOTS-1:0] chan_first;
+  logic [31:0] re_first_time;
 
-  assign load_tag = fetch_index_q[TAG_W-1:0];
+  // Received vectors and layer symbols never start a job in the same cycle, because the
+  // ingress takes the RE side of a job from one of them only
+  assign re_first_time = first_beat_i[RxStream] ? beat_time_q[RxStream] : beat_time_q[SymStream];
 
   always_comb begin
-    slot_hit = '0;
-    claimed  = '0;
-    for (int unsigned stream = 0; stream < InputStreams; stream++) begin
-      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-        if (sof_valid_i[stream] && slot_state_q[slot] == SLOT_ACTIVE &&
-            sof_tag_i[stream] == job_q[slot].tag) begin
-          claimed[stream] = 1'b1;
-          slot_hit[slot]  = !started_q[slot];
-        end
-      end
-      if (sof_valid_i[stream] && fetch_accept && sof_tag_i[stream] == load_tag) begin
-        claimed[stream] = 1'b1;
-      end
+    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+      re_first[slot] = slot_state_q[slot] == SLOT_ACTIVE && !re_started_q[slot] &&
+          ((first_beat_i[RxStream] && first_slot_i[RxStream] == SLOT_W'(slot)) ||
+           (first_beat_i[SymStream] && first_slot_i[SymStream] == SLOT_W'(slot)));
+      chan_first[slot] = slot_state_q[slot] == SLOT_ACTIVE && !chan_started_q[slot] &&
+          first_beat_i[ChanStream] && first_slot_i[ChanStream] == SLOT_W'(slot);
     end
   end
 
-  always_comb begin
-    duplicate = '0;
-    for (int unsigned stream = 0; stream < InputStreams; stream++) begin
-      for (int unsigned other = 0; other < InputStreams; other++) begin
-        if (early_valid_q[other] && early_tag_q[other] == sof_tag_i[stream]) begin
-          duplicate[stream] = 1'b1;
-        end
-        if (other < stream && sof_valid_i[other] && !claimed[other] &&
-            sof_tag_i[other] == sof_tag_i[stream]) begin
-          duplicate[stream] = 1'b1;
-        end
-      end
-    end
-  end
+  // Cycles of the job done in this cycle. A stamp already carries the done latency.
+  logic [31:0] re_elapsed;
+  logic [31:0] chan_elapsed;
+  logic [31:0] done_cycles;
+
+  assign re_elapsed   = now_q - re_start_q[done_i.slot];
+  assign chan_elapsed = now_q - chan_start_q[done_i.slot];
 
   always_comb begin
-    load_hit  = 1'b0;
-    load_time = now_q;
-    for (int unsigned stream = 0; stream < InputStreams; stream++) begin
-      load_match[stream] = early_valid_q[stream] && early_tag_q[stream] == load_tag;
-    end
-    for (int unsigned stream = InputStreams; stream > 0; stream--) begin
-      if (load_match[stream-1]) begin
-        load_hit  = 1'b1;
-        load_time = early_time_q[stream-1];
-      end
-    end
-    for (int unsigned stream = 0; stream < InputStreams; stream++) begin
-      if (sof_valid_i[stream] && sof_tag_i[stream] == load_tag) begin
-        load_hit = 1'b1;
-      end
+    done_cycles = '0;
+    if (re_started_q[done_i.slot] && chan_started_q[done_i.slot]) begin
+      done_cycles = re_elapsed > chan_elapsed ? re_elapsed : chan_elapsed;
+    end else if (re_started_q[done_i.slot]) begin
+      done_cycles = re_elapsed;
+    end else if (chan_started_q[done_i.slot]) begin
+      done_cycles = chan_elapsed;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_q         <= '0;
-      early_valid_q <= '0;
-      started_q     <= '0;
+      now_q          <= '0;
+      re_started_q   <= '0;
+      chan_started_q <= '0;
       for (int unsigned stream = 0; stream < InputStreams; stream++) begin
-        early_tag_q[stream]  <= '0;
-        early_time_q[stream] <= '0;
+        beat_time_q[stream] <= '0;
       end
       for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-        start_time_q[slot] <= '0;
+        re_start_q[slot]   <= '0;
+        chan_start_q[slot] <= '0;
         cycles_q[slot]     <= '0;
       end
     end else begin
       now_q <= now_q + 32'd1;
 
-      // Loading claims the job's stamp, and a new beat on the same stream overrides the clear
-      if (fetch_accept) begin
-        started_q[load_slot_q]    <= load_hit;
-        start_time_q[load_slot_q] <= load_time;
-        for (int unsigned stream = 0; stream < InputStreams; stream++) begin
-          if (load_match[stream]) begin
-            early_valid_q[stream] <= 1'b0;
-          end
-        end
-      end
-
-      // Beats ahead of their job
       for (int unsigned stream = 0; stream < InputStreams; stream++) begin
-        if (sof_valid_i[stream] && !claimed[stream]) begin
-          if (!duplicate[stream]) begin
-            early_valid_q[stream] <= 1'b1;
-            early_tag_q[stream]   <= sof_tag_i[stream];
-            early_time_q[stream]  <= now_q;
-          end else if (!(early_valid_q[stream] && early_tag_q[stream] == sof_tag_i[stream])) begin
-            early_valid_q[stream] <= 1'b0;
-          end
+        if (start_beat_i[stream]) begin
+          beat_time_q[stream] <= now_q + DoneLatency;
         end
       end
 
-      // Beats of loaded jobs
       for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-        if (slot_hit[slot]) begin
-          started_q[slot]    <= 1'b1;
-          start_time_q[slot] <= now_q;
+        if (re_first[slot]) begin
+          re_started_q[slot] <= 1'b1;
+          re_start_q[slot]   <= re_first_time;
         end
+        if (chan_first[slot]) begin
+          chan_started_q[slot] <= 1'b1;
+          chan_start_q[slot]   <= beat_time_q[ChanStream];
+        end
+      end
+
+      if (fetch_accept) begin
+        re_started_q[load_slot_q]   <= 1'b0;
+        chan_started_q[load_slot_q] <= 1'b0;
       end
 
       if (done_fire) begin
-        cycles_q[done_i.slot] <= started_q[done_i.slot] ?
-            now_q - start_time_q[done_i.slot] - DoneLatency : '0;
+        cycles_q[done_i.slot] <= done_cycles;
       end
     end
   end

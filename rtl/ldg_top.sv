@@ -77,16 +77,11 @@ module ldg_top #(
   assign chan_tready_o = chan_tready && rst_n;
   assign sym_tready_o  = sym_tready && rst_n;
 
-  // Start-of-job beats taken at the inputs, for the cycle count of each job's record
-  logic [2:0] sof_valid;
-  logic [2:0][TAG_W-1:0] sof_tag;
-
-  assign sof_valid[0] = rx_i.tvalid && rx_tready_o && rx_i.tuser.sof;
-  assign sof_valid[1] = chan_i.tvalid && chan_tready_o && chan_i.tuser.sof;
-  assign sof_valid[2] = sym_i.tvalid && sym_tready_o && sym_i.tuser.sof;
-  assign sof_tag[0]   = rx_i.tuser.tag;
-  assign sof_tag[1]   = chan_i.tuser.tag;
-  assign sof_tag[2]   = sym_i.tuser.tag;
+  // Start beats taken by the ingress and the first beat of each job, for the cycle count of
+  // each job's record
+  logic [2:0] start_beat;
+  logic [2:0] first_beat;
+  logic [2:0][SLOT_W-1:0] first_slot;
 
   // Abort broadcast and the units' idle reports
   abort_t abort;
@@ -145,8 +140,9 @@ module ldg_top #(
       .ingress_pending_i(ingress_pending),
       .output_stats_i   (output_stats),
       .zero_columns_i   (zero_columns),
-      .sof_valid_i      (sof_valid),
-      .sof_tag_i        (sof_tag),
+      .start_beat_i     (start_beat),
+      .first_beat_i     (first_beat),
+      .first_slot_i     (first_slot),
       .cancel_valid_o   (cancel_valid),
       .cancel_tag_o     (cancel_tag),
       .uncancel_valid_o (uncancel_valid),
@@ -189,7 +185,10 @@ module ldg_top #(
       .uncancel_valid_i(uncancel_valid),
       .uncancel_tag_i  (uncancel_tag),
       .stats_o         (ingress_stats),
-      .stats_pending_o (ingress_pending)
+      .stats_pending_o (ingress_pending),
+      .start_beat_o    (start_beat),
+      .first_beat_o    (first_beat),
+      .first_slot_o    (first_slot)
   );
 
   // Channel buffer

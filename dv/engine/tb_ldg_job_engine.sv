@@ -39,8 +39,9 @@ module tb_ldg_job_engine;
   logic uncancel_valid;
   logic [TAG_W-1:0] uncancel_tag;
   logic [BUNDLE_W-1:0] split;
-  logic [2:0] sof_valid;
-  logic [2:0][TAG_W-1:0] sof_tag;
+  logic [2:0] start_beat;
+  logic [2:0] first_beat;
+  logic [2:0][SLOT_W-1:0] first_slot;
 
   ldg_job_engine #(
       .CFG(Cfg)
@@ -62,8 +63,9 @@ module tb_ldg_job_engine;
       .ingress_pending_i(ingress_pending),
       .output_stats_i   (output_stats),
       .zero_columns_i   (zero_columns),
-      .sof_valid_i      (sof_valid),
-      .sof_tag_i        (sof_tag),
+      .start_beat_i     (start_beat),
+      .first_beat_i     (first_beat),
+      .first_slot_i     (first_slot),
       .cancel_valid_o   (cancel_valid),
       .cancel_tag_o     (cancel_tag),
       .uncancel_valid_o (uncancel_valid),
@@ -106,7 +108,10 @@ module tb_ldg_job_engine;
     int unsigned delay;
     bit early;
     bit events_made;
+    bit loaded;
+    int unsigned slot;
     longint unsigned start_cycle;
+    longint unsigned first_cycle;  // the first beat that the ingress reports as taken
     longint unsigned done_cycle;
     logic [31:0] abort_re_count;  // REs the output side reports for an aborted job
     longint unsigned abort_due;
@@ -467,7 +472,8 @@ module tb_ldg_job_engine;
     int unsigned slot;
   } pending_done_t;
 
-  // A start-of-job beat at an input: job -1 is a stray beat of some other tag
+  // A start-of-job beat taken by the ingress: job -1 is a stray beat of some other tag, which
+  // the ingress drops
   typedef struct {
     longint unsigned due;
     int stream;
@@ -477,6 +483,13 @@ module tb_ldg_job_engine;
 
   pending_done_t done_q[$];
   sof_event_t sof_q[$];
+
+  // Start beat of each stream that waits in the ingress for its job, which takes it as the
+  // job's first beat once the job is loaded. No other start beat is taken on the stream
+  // meanwhile.
+  bit held_valid[3];
+  int unsigned held_number[3];
+  longint unsigned held_cycle[3];
   bit done_hold;
 
   // Saturation counts of an aborted job still on their way through the ingress when its done
@@ -514,7 +527,8 @@ module tb_ldg_job_engine;
 
   function automatic bit done_due(int unsigned number);
     if (jobs[number].aborted) return cycle >= jobs[number].abort_due;
-    return jobs[number].start_cycle != 0 &&
+    return jobs[number].start_cycle != 0 && jobs[number].first_cycle != 0 &&
+        cycle > jobs[number].first_cycle &&
         cycle >= jobs[number].start_cycle + longint'(jobs[number].delay);
   endfunction
 
@@ -545,15 +559,20 @@ module tb_ldg_job_engine;
     return due;
   endfunction
 
-  // First beat of a job, either after its load or ahead of it, and a second beat on another
-  // stream. Now and then a stray beat of another tag comes first, as the ingress would drop it.
+  // First beat of a job, either after its load or ahead of it, and a second beat on its other
+  // stream. Now and then a stray beat of another tag comes first, which the ingress drops.
   function automatic void make_events(int unsigned number, int unsigned delay);
     logic [1:0] stream;
     logic [1:0] other;
     longint unsigned first;
     logic [TAG_W-1:0] tag;
-    stream = 2'($urandom_range(0, 2));
-    other = stream == 2'd2 ? 2'd0 : stream + 2'd1;
+    // A job takes its REs from received vectors or, downlink, from layer symbols
+    stream = jobs[number].desc.mode == 2 ? 2'd2 : 2'd0;
+    other  = 2'd1;
+    if (chance(50)) begin
+      other  = stream;
+      stream = 2'd1;
+    end
     tag = jobs[number].index[7:0];
     if (chance(20)) begin
       sof_q.push_back('{schedule(stream, cycle), int'(stream), tag ^ 8'h80, -1});
@@ -606,9 +625,11 @@ module tb_ldg_job_engine;
       done_valid      <= 1'b0;
       done            <= '0;
       ingress_pending <= '0;
-      sof_valid       <= '0;
-      sof_tag         <= '0;
-      abort_idle      <= 1'b1;
+      start_beat      <= '0;
+      first_beat      <= '0;
+      first_slot      <= '0;
+      held_valid = '{0, 0, 0};
+      abort_idle <= 1'b1;
       fetch_open = 1'b0;
       fetch_stopped = 1'b0;
       fetch_discarded = 1'b0;
@@ -679,6 +700,8 @@ module tb_ldg_job_engine;
             output_stats[slot].sinr_mean <= jobs[number].sinr;
             zero_columns[slot] <= jobs[number].zero_columns;
             done_q.push_back('{number, slot});
+            jobs[number].loaded = 1'b1;
+            jobs[number].slot   = slot;
             if (!jobs[number].events_made) begin
               make_events(number, $urandom_range(1, 12));
             end
@@ -690,24 +713,46 @@ module tb_ldg_job_engine;
         end
       end
 
-      // Start-of-job beats, one per stream and cycle
+      // Start beats, one per stream and cycle, and the first beats that the ingress reports
+      // once a held start beat's job is current. A held beat of an aborted job is dropped.
       begin
         logic [2:0] busy;
         sof_event_t later[$];
         busy = '0;
         later.delete();
-        sof_valid <= '0;
+        start_beat <= '0;
+        first_beat <= '0;
+        for (int stream = 0; stream < 3; stream++) begin
+          if (held_valid[stream] && cycle > held_cycle[stream]) begin
+            int unsigned number;
+            number = held_number[stream];
+            busy[stream] = 1'b1;
+            if (jobs[number].aborted || jobs[number].done_cycle != 0) begin
+              held_valid[stream] = 1'b0;
+            end else if (jobs[number].loaded) begin
+              first_beat[stream] <= 1'b1;
+              first_slot[stream] <= SLOT_W'(jobs[number].slot);
+              if (jobs[number].first_cycle == 0) jobs[number].first_cycle = cycle;
+              held_valid[stream] = 1'b0;
+            end
+          end
+        end
         while (sof_q.size() != 0) begin
           sof_event_t head;
           head = sof_q.pop_front();
           if (head.due > cycle || busy[head.stream]) begin
             later.push_back(head);
+            busy[head.stream] = 1'b1;
           end else begin
             busy[head.stream] = 1'b1;
-            sof_valid[head.stream] <= 1'b1;
-            sof_tag[head.stream]   <= head.tag;
-            if (head.number >= 0 && jobs[head.number].start_cycle == 0) begin
-              jobs[head.number].start_cycle = cycle;
+            start_beat[head.stream] <= 1'b1;
+            if (head.number >= 0) begin
+              held_valid[head.stream]  = 1'b1;
+              held_number[head.stream] = head.number;
+              held_cycle[head.stream]  = cycle;
+              if (jobs[head.number].start_cycle == 0) begin
+                jobs[head.number].start_cycle = cycle;
+              end
             end
           end
         end
@@ -940,7 +985,10 @@ module tb_ldg_job_engine;
     info.delay = $urandom_range(45, 160);
     info.early = chance(40);
     info.events_made = 1'b0;
+    info.loaded = 1'b0;
+    info.slot = 0;
     info.start_cycle = 0;
+    info.first_cycle = 0;
     info.done_cycle = 0;
     jobs.push_back(info);
     write_desc(desc_prod, desc);
@@ -1011,6 +1059,7 @@ module tb_ldg_job_engine;
     uncancel_q.delete();
     done_q.delete();
     sof_q.delete();
+    held_valid = '{0, 0, 0};
     stream_due = '{0, 0, 0};
     mem.delete();
     desc_prod = 0;
@@ -1213,6 +1262,33 @@ module tb_ldg_job_engine;
     check(reads_seen == reads_before + 1, "third descriptor not fetched");
   endtask
 
+  // While jobs 0 and 1 run, a start beat with job 2's tag comes on the received-vector stream,
+  // and the ingress drops it because job 2 is not loaded. Job 2's cycles count from its own
+  // first beat, which comes after its load, and not from the dropped beat.
+  task automatic test_dropped_start_beat();
+    int unsigned third;
+    reset_block();
+    setup_rings(8, 8);
+    done_hold = 1'b1;
+    void'(post(random_desc(), ERR_NONE));
+    void'(post(random_desc(), ERR_NONE));
+    third = post(random_desc(), ERR_NONE);
+    jobs[third].early = 1'b0;
+    publish();
+    while (!(job[0].valid && job[1].valid && jobs[0].first_cycle != 0 &&
+             jobs[1].first_cycle != 0)) begin
+      @(posedge clk);
+    end
+    sof_q.push_back('{schedule(2'd0, cycle), 0, jobs[third].index[7:0], -1});
+    while (sof_q.size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    check(!job[0].valid || !job[1].valid || jobs[third].start_cycle == 0,
+          "job 2 started before its load");
+    done_hold = 1'b0;
+    wait_records(3);
+    check(jobs[third].start_cycle != 0 && jobs[third].done_cycle != 0, "job 2 did not run");
+  endtask
+
   // Every descriptor check, each on its own and in err_e order
   typedef struct {
     err_e code;
@@ -1401,6 +1477,35 @@ module tb_ldg_job_engine;
     apb_write(REG_CTRL, 32'h5);
     wait_records(4);
     expect_reg(REG_JOBS_DONE, 4, "JOBS_DONE with an error record");
+  endtask
+
+  // RESTART while a rejected descriptor's record still waits behind a running job, with
+  // DESC_CONS moved past it: the next descriptor is read only after that record
+  task automatic test_restart_before_error_record();
+    logic [31:0] status;
+    int unsigned reads_before;
+    reset_block();
+    setup_rings(16, 16);
+    done_hold = 1'b1;
+    void'(post(random_desc(), ERR_NONE));
+    begin
+      desc_t desc;
+      desc = random_desc();
+      desc.iterations = 8'd0;
+      void'(post(desc, ERR_ITERATIONS));
+    end
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    status = '0;
+    while (!status[STATUS_HALTED]) apb_read(REG_STATUS, status);
+    reads_before = reads_seen;
+    apb_write(REG_DESC_CONS, 32'h2);
+    apb_write(REG_CTRL, 32'h5);
+    repeat (200) @(posedge clk);
+    check(reads_seen == reads_before, "descriptor read while a rejected descriptor's record waits");
+    done_hold = 1'b0;
+    wait_records(3);
+    expect_reg(REG_JOBS_DONE, 3, "JOBS_DONE");
   endtask
 
   // Completion ring full: with two entries only one record fits until software consumes it
@@ -2032,10 +2137,14 @@ module tb_ldg_job_engine;
     test_jobs(260, 300, 300, 20);
     $display("engine: third job waits for the first record");
     test_third_waits();
+    $display("engine: start beat of a later job dropped");
+    test_dropped_start_beat();
     $display("engine: descriptor checks");
     test_descriptor_checks();
     $display("engine: error record order");
     test_error_order();
+    $display("engine: RESTART before a rejected descriptor's record");
+    test_restart_before_error_record();
     $display("engine: completion ring full");
     test_cpl_full();
     $display("engine: AXI error responses");

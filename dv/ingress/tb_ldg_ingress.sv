@@ -30,6 +30,9 @@ module tb_ldg_ingress;
   logic [NUM_SLOTS-1:0] stats_pending;
   abort_t abort;
   logic abort_idle;
+  logic [2:0] start_beat;
+  logic [2:0] first_beat;
+  logic [2:0][SLOT_W-1:0] first_slot;
 
   ldg_ingress dut (
       .clk_i           (clk),
@@ -54,6 +57,9 @@ module tb_ldg_ingress;
       .uncancel_tag_i  (uncancel_tag),
       .stats_o         (stats),
       .stats_pending_o (stats_pending),
+      .start_beat_o    (start_beat),
+      .first_beat_o    (first_beat),
+      .first_slot_o    (first_slot),
       .abort_idle_o    (abort_idle)
   );
 
@@ -416,6 +422,16 @@ module tb_ldg_ingress;
   longint started_cycle;
   int watch_slot;
 
+  // Start beats and first beats reported for the job engine, per stream (received vectors,
+  // channel, layer symbols). A first beat names the slot of the job and refers to the last
+  // start beat of its stream, which has not been named before.
+  int start_count[3];
+  int first_count[3];
+  int first_slot_seen[3];
+  longint start_cycle[3];
+  longint first_start_cycle[3];
+  bit start_open[3];
+
   task automatic fail(input string message);
     failed++;
     if (failed <= 30) $display("ingress: cycle %0d: %s", cycle, message);
@@ -720,6 +736,7 @@ module tb_ldg_ingress;
     int slot_c;
     column_t raw_next;
     exp_t exponent_next;
+    longint held_start_cycle;
 
     rst_n = 1'b0;
     cycle = 0;
@@ -852,6 +869,31 @@ module tb_ldg_ingress;
     saturations = stim.clean_uplink(first, slot_a);
     stim.clean_channel(first, slot_a);
     finish(slot_a, saturations, 0, 0);
+
+    // While job 51 waits for its first beat, a start beat of job 53 comes on the received
+    // vectors. It is taken and dropped as a tag error of job 51, and is the first beat of no
+    // job. Job 51's own start beats are its first beats.
+    first = stimulus::make_job(51, MODE_MMSE, 2, ANT_32, 2, 1, 1, 44, 1);
+    load(first, slot_a);
+    clear_start_counts();
+    stim.stray_rx(53, 2);
+    wait_cycles(30);
+    check(start_count[0] == 1 && first_count[0] == 0, $sformatf(
+          "dropped start beat: %0d start beats and %0d first beats", start_count[0], first_count[0]
+          ));
+    saturations = stim.clean_uplink(first, slot_a);
+    stim.clean_channel(first, slot_a);
+    finish(slot_a, saturations, 0, 1);
+    check(
+        start_count[0] == 2 && start_count[1] == 1 && start_count[2] == 0 &&
+          first_count[0] == 1 && first_count[1] == 1 && first_count[2] == 0 &&
+          first_slot_seen[0] == slot_a && first_slot_seen[1] == slot_a,
+        $sformatf(
+        "job 51: start beats %p, first beats %p, slots %p",
+        start_count,
+        first_count,
+        first_slot_seen
+        ));
 
     // Missing start flag: the next job's first beat completes the job with zeros
     first  = stimulus::make_job(30, MODE_MMSE, 2, ANT_64, 3, 1, 2, 50, 0);
@@ -1101,6 +1143,8 @@ module tb_ldg_ingress;
     wait_items(slot_a);
     wait_drained();
     wait_cycles(3);
+    clear_start_counts();
+    held_start_cycle = start_cycle[0];
     abort_start(2'(1 << slot_a), 1'b0);
     stim.stray_rx(70, 4);
     stim.stray_chan(70, 3);
@@ -1116,6 +1160,16 @@ module tb_ldg_ingress;
     saturations = stim.expect_rx(second, slot_b, 0, 0, raw_next, exponent_next);
     stim.clean_channel(second, slot_b);
     finish(slot_b, saturations, 0, 0);
+    check(
+        first_count[0] == 1 && first_slot_seen[0] == slot_b &&
+          first_start_cycle[0] == held_start_cycle,
+        $sformatf(
+        "held start beat of cycle %0d: %0d first beats, slot %0d, start beat of cycle %0d",
+        held_start_cycle,
+        first_count[0],
+        first_slot_seen[0],
+        first_start_cycle[0]
+        ));
 
     wait_cycles(10);
     check(stim.expected_res.size() == 0 && stim.expected_cols.size() == 0, "items left over");
@@ -1130,6 +1184,36 @@ module tb_ldg_ingress;
       $fatal(1, "ingress: test failed");
     end
   end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_open <= '{0, 0, 0};
+    end else begin
+      for (int stream = 0; stream < 3; stream++) begin
+        if (first_beat[stream]) begin
+          check(start_open[stream], $sformatf("stream %0d: first beat without a start beat", stream
+                ));
+          check(!start_beat[stream], $sformatf("stream %0d: start and first beat together", stream
+                ));
+          first_count[stream] <= first_count[stream] + 1;
+          first_slot_seen[stream] <= int'(first_slot[stream]);
+          first_start_cycle[stream] <= start_cycle[stream];
+          start_open[stream] <= 1'b0;
+        end
+        if (start_beat[stream]) begin
+          start_count[stream] <= start_count[stream] + 1;
+          start_cycle[stream] <= longint'(cycle);
+          start_open[stream]  <= 1'b1;
+        end
+      end
+    end
+  end
+
+  task automatic clear_start_counts();
+    @(negedge clk);
+    start_count = '{0, 0, 0};
+    first_count = '{0, 0, 0};
+  endtask
 
   // First beat taken on any stream and the start of the watched job
   always @(posedge clk) begin
