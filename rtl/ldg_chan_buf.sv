@@ -62,12 +62,21 @@ module ldg_chan_buf
   localparam int unsigned RamLatency = 2;
   // A bundle's fills in the waiting and current slots and one ending in each read stage
   localparam int unsigned MaxPending = 2 + RamLatency;
+  // Antennas per copy of the normalizer controls and of the lanes' fill enables (128 data bits)
+  localparam int unsigned GroupAntennas = 4;
+  localparam int unsigned RowGroups = MAX_ANT / GroupAntennas;
+  localparam int unsigned NormGroups = NumAnt / GroupAntennas;
+  localparam int unsigned FillGroups = RowGroups + 1;
+  localparam int unsigned NextStage = RamLatency - 2;
 
   if (Rows != TABLE_ROW + 1) begin : gen_rows_check
     $error("ldg_chan_buf: a bundle holds MAX_LAYERS columns and the layer-table row");
   end
   if (!(NumAnt inside {4, 8, 16, 32, 64})) begin : gen_antenna_check
     $error("ldg_chan_buf: max_antennas must be 4, 8, 16, 32 or 64");
+  end
+  if (RamLatency < 2) begin : gen_latency_check
+    $error("ldg_chan_buf: the read-stage copies load from the stage before the last");
   end
 
   // Antennas 0..n-1 of a column
@@ -259,6 +268,7 @@ module ldg_chan_buf
 
   table_write_t tw_q;
   logic tw_valid_q;
+  logic [RowGroups-1:0] tw_select_copy_q;
   logic tw_drop;
   logic tw_go;
   logic [LaneIdxW-1:0] rr_q;
@@ -292,14 +302,20 @@ module ldg_chan_buf
   assign table_done = tw_go;
   assign table_bundle = tw_q.bundle[IdxW-1:0];
 
+  // tw_select_copy_q holds tw_valid_q once per antenna group and selects the SRAM write data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tw_valid_q <= 1'b0;
+      tw_select_copy_q <= '0;
       rr_q <= '0;
     end else begin
-      if (tw_go || tw_drop) tw_valid_q <= 1'b0;
+      if (tw_go || tw_drop) begin
+        tw_valid_q <= 1'b0;
+        tw_select_copy_q <= '0;
+      end
       if (open_q && !tw_valid_q && tw_any) begin
         tw_valid_q <= 1'b1;
+        tw_select_copy_q <= '1;
         rr_q <= (32'(tw_grant_lane) == NL - 1) ? '0 : tw_grant_lane + LaneIdxW'(1);
       end
     end
@@ -336,7 +352,10 @@ module ldg_chan_buf
   assign wcol_room = !wcol_q.last_of_bundle || 32'(written_count_q) + 32'(finish_q) < WrittenDepth;
   // A column of an aborted slot is discarded, and its bundle is left FILLING until released
   assign wcol_drop = wcol_valid_q && abort_i.slots[wcol_q.slot];
-  assign wcol_go = wcol_valid_q && !wcol_drop && wcol_target_ok && wcol_room && !read_go && !tw_go;
+  // A column waits while a layer table is held, also in the cycle that drops an aborted one,
+  // so that the write data select needs no term of the port arbitration
+  assign wcol_go = wcol_valid_q && !wcol_drop && wcol_target_ok && wcol_room && !read_go &&
+      !tw_valid_q;
   assign start = wcol_go && wcol_first;
   assign start_bundle = wcol_bundle;
 
@@ -442,10 +461,19 @@ module ldg_chan_buf
   column_t ram_wdata;
   column_t ram_rdata;
 
+  column_t table_word;
+  column_t column_word;
+
+  assign table_word  = column_t'(tw_q.table_row);
+  assign column_word = column_t'(wcol_q.data);
+
   always_comb begin
     ram_req = read_go || tw_go || wcol_go;
-    ram_we = !read_go;
-    ram_wdata = tw_go ? column_t'(tw_q.table_row) : column_t'(wcol_q.data);
+    ram_we  = !read_go;
+    for (int unsigned g = 0; g < RowGroups; g++) begin
+      ram_wdata[g*GroupAntennas+:GroupAntennas] = tw_select_copy_q[g] ?
+          table_word[g*GroupAntennas+:GroupAntennas] : column_word[g*GroupAntennas+:GroupAntennas];
+    end
     if (read_go) begin
       ram_addr = read_addr;
     end else if (tw_go) begin
@@ -520,32 +548,51 @@ module ldg_chan_buf
   assign read_q = read_stage_q[RamLatency-1];
   assign read_valid = read_stage_valid_q[RamLatency-1];
 
+  // Normalizer controls of the last stage, one copy per antenna group. They load in every cycle
+  // from the stage before, because they are read only with a valid row.
+  logic read_next_kept;
+  logic [LANE_W-1:0] read_next_lane;
+  logic [RowGroups-1:0] read_table_copy_q;
+  logic [NormGroups-1:0] read_active_copy_q;
+  logic [NormGroups-1:0][3:0] read_left_copy_q;
+
+  assign read_next_kept = read_stage_valid_q[NextStage] &&
+      !abort_i.slots[read_stage_q[NextStage].req.slot];
+  assign read_next_lane = read_stage_q[NextStage].req.lane;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned g = 0; g < RowGroups; g++) begin
+      read_table_copy_q[g] <= read_stage_q[NextStage].table_row;
+    end
+    for (int unsigned g = 0; g < NormGroups; g++) begin
+      read_active_copy_q[g] <= g * GroupAntennas < antennas_of(read_stage_q[NextStage].antennas);
+      read_left_copy_q[g]   <= 4'(read_stage_q[NextStage].norm_shift + NSHIFT_W'(3));
+    end
+  end
+
   // H' = round_shift(H, -n) for n in -3..12, as a left shift by n + 3 rounded at bit 3
-  function automatic sample_t normalize(sample_t value, logic signed [NSHIFT_W-1:0] shift);
+  function automatic sample_t normalize(sample_t value, logic [3:0] left);
     logic signed [31:0] wide;
-    logic [3:0] left;
-    left = 4'(shift + NSHIFT_W'(3));
     wide = 32'(value) <<< left;
     wide = wide + 4;
     return wide[SAMPLE_W+2:3];
   endfunction
 
+  // A group is either wholly active or not, because 16, 32 and 64 are multiples of its size
   column_t fill_data;
-  logic [ANT_W-1:0] read_active;
 
-  assign read_active = ANT_W'(antennas_of(read_q.antennas));
+  for (genvar a = 0; a < MAX_ANT; a++) begin : gen_fill_data
+    localparam int unsigned Group = a / GroupAntennas;
 
-  always_comb begin
-    fill_data = ram_rdata;
-    if (!read_q.table_row) begin
-      for (int unsigned a = 0; a < MAX_ANT; a++) begin
-        if (a < NumAnt && ANT_W'(a) < read_active) begin
-          fill_data[a].i = normalize(ram_rdata[a].i, read_q.norm_shift);
-          fill_data[a].q = normalize(ram_rdata[a].q, read_q.norm_shift);
-        end else begin
-          fill_data[a] = '0;
-        end
-      end
+    if (a < NumAnt) begin : gen_antenna
+      cplx_t normalized;
+
+      assign normalized.i = normalize(ram_rdata[a].i, read_left_copy_q[Group]);
+      assign normalized.q = normalize(ram_rdata[a].q, read_left_copy_q[Group]);
+      assign fill_data[a] = read_table_copy_q[Group] ? ram_rdata[a] :
+          read_active_copy_q[Group] ? normalized : '0;
+    end else begin : gen_unused
+      assign fill_data[a] = read_table_copy_q[Group] ? ram_rdata[a] : '0;
     end
   end
 
@@ -556,11 +603,25 @@ module ldg_chan_buf
   assign fill_end_bundle = read_q.req.bundle[IdxW-1:0];
 
   // Every lane has its own output register, loaded only with its own rows, so no flop drives
-  // the fill inputs of more than one lane
+  // the fill inputs of more than one lane. Each lane's register loads through one enable copy
+  // per antenna group and one for the control fields.
   fill_row_t fill_row;
   logic [NL-1:0] fill_here;
   logic [NL-1:0] fill_valid_q;
   fill_row_t [NL-1:0] fill_q;
+  logic [NL-1:0][FillGroups-1:0] fill_load_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_load_copy_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NL; l++) begin
+        for (int unsigned g = 0; g < FillGroups; g++) begin
+          fill_load_copy_q[l][g] <= read_next_kept && read_next_lane == LANE_W'(l);
+        end
+      end
+    end
+  end
 
   always_comb begin
     fill_row.quarter = read_q.req.quarter;
@@ -586,7 +647,21 @@ module ldg_chan_buf
 
   for (genvar l = 0; l < NL; l++) begin : gen_fill_out
     always_ff @(posedge clk_i) begin
-      if (fill_here[l]) fill_q[l] <= fill_row;
+      if (fill_load_copy_q[l][RowGroups]) begin
+        fill_q[l].quarter <= fill_row.quarter;
+        fill_q[l].row <= fill_row.row;
+        fill_q[l].bundle <= fill_row.bundle;
+        fill_q[l].slot <= fill_row.slot;
+        fill_q[l].bundle_exp <= fill_row.bundle_exp;
+        fill_q[l].norm_shift <= fill_row.norm_shift;
+        fill_q[l].last <= fill_row.last;
+      end
+      for (int unsigned g = 0; g < RowGroups; g++) begin
+        if (fill_load_copy_q[l][g]) begin
+          fill_q[l].data[g*GroupAntennas+:GroupAntennas] <=
+              fill_row.data[g*GroupAntennas+:GroupAntennas];
+        end
+      end
     end
 
     always_comb begin
@@ -719,13 +794,11 @@ module ldg_chan_buf
 `ifndef SYNTHESIS
   // Assertions
   logic [NL-1:0] fill_out_valid;
-  logic [NL-1:0] fill_out_aborted;
   logic [NL-1:0] fill_note_match;
 
   always_comb begin
     for (int unsigned l = 0; l < NL; l++) begin
       fill_out_valid[l] = fill_o[l].valid;
-      fill_out_aborted[l] = fill_o[l].valid && abort_i.slots[fill_o[l].slot];
       fill_note_match[l] = !fill_o[l].valid || (fill_note_o.valid &&
           fill_note_o.lane == LANE_W'(l) && fill_note_o.quarter == fill_o[l].quarter &&
           fill_note_o.bundle == fill_o[l].bundle && fill_note_o.slot == fill_o[l].slot &&
@@ -828,6 +901,31 @@ module ldg_chan_buf
   ) && fill_note_o.valid == (fill_out_valid != '0) && fill_note_match == '1)
   else $error("ldg_chan_buf: fill rows of two lanes, or a fill note that differs from the row");
 
+  // Copies of the read stage, the lanes' fill enables and the write data select
+  logic [NormGroups-1:0] read_active_expected;
+
+  always_comb begin
+    for (int unsigned g = 0; g < NormGroups; g++) begin
+      read_active_expected[g] = g * GroupAntennas < antennas_of(read_q.antennas);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_valid |-> read_table_copy_q == {RowGroups{read_q.table_row}} &&
+      read_left_copy_q == {NormGroups{4'(read_q.norm_shift + NSHIFT_W'(3))}} &&
+      read_active_copy_q == read_active_expected)
+  else $error("ldg_chan_buf: copies of the read stage's normalizer controls disagree");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tw_select_copy_q == {RowGroups{tw_valid_q}})
+  else $error("ldg_chan_buf: copies of the layer-table write select disagree");
+
+  for (genvar l = 0; l < NL; l++) begin : gen_fill_load_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fill_load_copy_q[l] == {FillGroups{fill_here[l]}})
+    else $error("ldg_chan_buf: copies of lane %0d's fill enable disagree", l);
+  end
+
   // Requests at the macros. Every one finds the state that was set when it was issued: a row
   // read finds its bundle still WRITTEN or READY for its slot, a layer-table write finds the
   // bundle READY and a column write finds it FILLING.
@@ -898,26 +996,6 @@ module ldg_chan_buf
   else $error("ldg_chan_buf: row in the read pipeline for a bundle no longer written");
 
   // Abort
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(read_go && abort_i.slots[cur_q.req.slot]) && !(tw_go && abort_i.slots[tw_q.slot]) &&
-      !(wcol_go && abort_i.slots[wcol_q.slot]) && !(fill_start && abort_i.slots[fill_req_i.slot]))
-  else $error("ldg_chan_buf: SRAM access or fill for an aborted slot");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_out_aborted == '0 && !(fill_note_o.valid && abort_i.slots[fill_note_o.slot]) &&
-      !(written_valid_o && abort_i.slots[written_o.slot]) &&
-      !(ready_valid_o && abort_i.slots[ready_o.slot]))
-  else $error("ldg_chan_buf: fill row or bundle event of an aborted slot");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (slot_busy & abort_i.slots) != '0 || fill_aborted || write_aborted ||
-      written_aborted != '0 |-> !abort_idle_o)
-  else $error("ldg_chan_buf: idle reported while holding state of an aborted slot");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_slots != '0 |-> abort_lanes_idle_i)
-  else $error("ldg_chan_buf: bundles freed while the lanes hold an aborted slot");
-
   logic abort_active_q;
   logic [NUM_SLOTS-1:0] abort_slots_q;
   logic abort_idle_q;
@@ -1002,6 +1080,122 @@ module ldg_chan_buf
         port_at_macros.slot,
         port_at_macros.addr
     );
+
+  // Aborted jobs, known by slot and generation. The record is kept after the job has left, so
+  // a row or event of an aborted job that turns up after the abort is still caught.
+  logic [NUM_SLOTS-1:0] aborted_valid_q;
+  logic [NUM_SLOTS-1:0][31:0] aborted_generation_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborted_valid_q <= '0;
+      aborted_generation_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        if (abort_i.active && abort_i.slots[s] && job_i[s].valid) begin
+          aborted_valid_q[s] <= 1'b1;
+          aborted_generation_q[s] <= owner_generation_q[s];
+        end
+      end
+    end
+  end
+
+  function automatic logic job_aborted(logic [SLOT_W-1:0] slot, logic [31:0] generation);
+    return (aborted_valid_q[slot] && aborted_generation_q[slot] == generation) ||
+        (abort_i.active && abort_i.slots[slot] && owner_generation_q[slot] == generation);
+  endfunction
+
+  // The abort stops every SRAM request of a job in the cycle that names it. A request at the
+  // macros was issued a cycle earlier, when its job was the slot's current one.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      port_at_macros.valid |-> !(aborted_valid_q[port_at_macros.slot] &&
+      aborted_generation_q[port_at_macros.slot] == owner_generation_q[port_at_macros.slot]))
+  else
+    $error("ldg_chan_buf: SRAM request of slot %0d after the abort named it", port_at_macros.slot);
+
+  // Fill rows and the note, judged by the job that wrote the row at the macros. The row read
+  // at the macros leaves the RAM a cycle later and the lanes' registers the cycle after.
+  typedef struct packed {
+    logic valid;
+    logic [SLOT_W-1:0] slot;
+    logic [31:0] generation;
+  } row_writer_t;
+
+  row_writer_t row_writer_q[2];
+  logic [AddrW-1:0] written_row;
+  logic [AddrW-1:0] ready_row;
+
+  assign written_row = AddrW'(written_o.bundle[IdxW-1:0]) * AddrW'(Rows);
+  assign ready_row   = AddrW'(ready_o.bundle[IdxW-1:0]) * AddrW'(Rows);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_writer_q[0] <= '0;
+      row_writer_q[1] <= '0;
+    end else begin
+      row_writer_q[0].valid <= port_at_macros.valid && !port_at_macros.write;
+      row_writer_q[0].slot <= owner_slot_q[port_at_macros.addr];
+      row_writer_q[0].generation <= owner_row_generation_q[port_at_macros.addr];
+      row_writer_q[1] <= row_writer_q[0];
+    end
+  end
+
+  logic row_aborted;
+  logic written_aborted_job;
+  logic ready_aborted_job;
+
+  assign row_aborted = job_aborted(row_writer_q[1].slot, row_writer_q[1].generation);
+  assign written_aborted_job = job_aborted(
+      owner_slot_q[written_row], owner_row_generation_q[written_row]
+  );
+  assign ready_aborted_job = job_aborted(
+      owner_slot_q[ready_row], owner_row_generation_q[ready_row]
+  );
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_out_valid != '0 || fill_note_o.valid |-> row_writer_q[1].valid && !row_aborted)
+  else $error("ldg_chan_buf: fill row of a job that the abort named");
+
+  // Bundle events, judged by the job that wrote the bundle's first column row
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      written_valid_o |-> owner_written_q[written_row] && !written_aborted_job)
+  else $error("ldg_chan_buf: written event of a job that the abort named");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_valid_o |-> owner_written_q[ready_row] && !ready_aborted_job)
+  else $error("ldg_chan_buf: ready event of a job that the abort named");
+
+  // A bundle that an aborted job still holds in the second cycle of the abort is freed only
+  // after the lanes have reported idle. Bundles closed and drained before the abort may still
+  // go FREE in its first cycle, so the record is taken one cycle later.
+  logic [1:0] abort_age_q;
+  logic [NB-1:0] abort_held_q;
+  logic abort_lanes_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_age_q <= '0;
+      abort_held_q <= '0;
+      abort_lanes_seen_q <= 1'b0;
+    end else if (!abort_i.active) begin
+      abort_age_q <= '0;
+      abort_held_q <= '0;
+      abort_lanes_seen_q <= 1'b0;
+    end else begin
+      if (abort_age_q != 2'd2) abort_age_q <= abort_age_q + 2'd1;
+      if (abort_age_q == 2'd1) begin
+        for (int unsigned b = 0; b < NB; b++) begin
+          abort_held_q[b] <= !bundle_free[b] && abort_i.slots[bundle_slot[b]];
+        end
+      end
+      if (abort_lanes_idle_i) abort_lanes_seen_q <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_i.active && abort_age_q == 2'd2 && (abort_held_q & bundle_free) != '0 |->
+      abort_lanes_seen_q)
+  else $error("ldg_chan_buf: bundle of an aborted job freed before the lanes were idle");
 `endif
 
 endmodule

@@ -1,10 +1,10 @@
 // One-port synchronous RAM wrapper.
 // An array of up to 4,096 bits is built from registers. A larger one is tiled from ASAP7
 // fakeram macros (256 bits wide, 64 or 256 words deep): the address's upper bits pick a row of
-// macros and a register of the row read last steers the read data. The same tiling is simulated
-// with the macro models, so every test runs the mapped array. Read data is valid only in the
-// READ_LATENCY-th cycle after the request. At 2 the request is registered once more on its way
-// to the array, however the array is built, and requests still reach the array in order.
+// macros and a one-hot register of the row read last steers the read data. The same tiling is
+// simulated with the macro models, so every test runs the mapped array. Read data is valid only
+// in the READ_LATENCY-th cycle after the request. At 2 the request is registered once more on its
+// way to the array, however the array is built, and requests still reach the array in order.
 module ldg_ram_1p #(
     parameter  int unsigned WIDTH        = 32,
     parameter  int unsigned DEPTH        = 256,
@@ -32,6 +32,8 @@ module ldg_ram_1p #(
   localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
   localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned SelectW = 128;
+  localparam int unsigned Selects = (WIDTH + SelectW - 1) / SelectW;
 
   if (READ_LATENCY != 1 && READ_LATENCY != 2) begin : gen_latency_check
     $error("ldg_ram_1p: READ_LATENCY must be 1 or 2");
@@ -88,7 +90,6 @@ module ldg_ram_1p #(
 
     logic  [      RowW-1:0] row;
     logic  [MacroAddrW-1:0] macro_addr;
-    logic  [      RowW-1:0] read_row_q;
     line_t                  wdata_line;
     line_t                  rdata_line [Rows];
 
@@ -149,9 +150,11 @@ module ldg_ram_1p #(
             end
           end
 
+          // The write data loads in every cycle, because an enable would put the request on
+          // a pin of every bit of the word. The macros take it only with group_we.
           (* keep *)
           always_ff @(posedge clk_i) begin
-            if (group_hit && we_i) group_wdata <= wdata_line[c*MacroWidth+:MacroWidth];
+            group_wdata <= wdata_line[c*MacroWidth+:MacroWidth];
           end
         end else begin : gen_request_direct
           assign group_ce    = row_hit;
@@ -184,30 +187,42 @@ module ldg_ram_1p #(
       end
     end
 
-    // Read row select, one stage behind the request when the request is registered
-    if (READ_LATENCY == 2) begin : gen_read_row_stage
-      logic            read_q;
-      logic [RowW-1:0] request_row_q;
+    // Read row select, one-hot in one copy per 128 bits of the word. The copies load in
+    // every cycle, because the read data is needed only in the cycle after the array was read.
+    logic [RowW-1:0] select_row;
+    logic [Selects-1:0][Rows-1:0] read_select_copy_q;
 
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          read_q <= 1'b0;
-        end else begin
-          read_q <= req_i && !we_i;
-        end
-      end
+    if (READ_LATENCY == 2) begin : gen_read_row_stage
+      logic [RowW-1:0] request_row_q;
 
       always_ff @(posedge clk_i) begin
         if (req_i && !we_i) request_row_q <= row;
-        if (read_q) read_row_q <= request_row_q;
       end
+
+      assign select_row = request_row_q;
     end else begin : gen_read_row_direct
-      always_ff @(posedge clk_i) begin
-        if (req_i && !we_i) read_row_q <= row;
+      assign select_row = row;
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned k = 0; k < Selects; k++) begin
+        for (int unsigned r = 0; r < Rows; r++) begin
+          read_select_copy_q[k][r] <= select_row == RowW'(r);
+        end
       end
     end
 
-    assign rdata_o = WIDTH'(rdata_line[read_row_q]);
+    for (genvar k = 0; k < Selects; k++) begin : gen_read_select
+      localparam int unsigned Lsb = k * SelectW;
+      localparam int unsigned Bits = (WIDTH - Lsb < SelectW) ? WIDTH - Lsb : SelectW;
+
+      always_comb begin
+        rdata_o[Lsb+:Bits] = '0;
+        for (int unsigned r = 0; r < Rows; r++) begin
+          rdata_o[Lsb+:Bits] |= rdata_line[r][Lsb+:Bits] & {Bits{read_select_copy_q[k][r]}};
+        end
+      end
+    end
   end
 
 `ifndef SYNTHESIS
@@ -220,6 +235,12 @@ module ldg_ram_1p #(
 
   assert property (@(posedge clk_i) req_i |-> 32'(addr_i) < DEPTH)
   else $error("ldg_ram_1p: address beyond DEPTH");
+
+  if (WIDTH * DEPTH > MaxRegBits && Rows <= MaxMacroRows) begin : gen_select_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) gen_macros.read_select_copy_q ==
+        {Selects{gen_macros.read_select_copy_q[0]}})
+    else $error("ldg_ram_1p: copies of the read row select disagree");
+  end
 `endif
 
 endmodule
