@@ -460,12 +460,22 @@ number of antennas served by one copy in the vector units (1).
    * - layer-table fill flags (write, upper half)
      - one per entry (32)
      - 128 to 129
+   * - column-store write enable (fill row addressed to the lane, column row)
+     - one per bit slice of the store (15 slices of 136 or 137 bits)
+     - write enables of three register files
    * - read and write pointers of the result and demapper FIFOs
      - one-hot, one per 128-bit slice (21 and 7 slices)
      - 129 (read select, write enable)
    * - mode of each job slot for the result payload select
      - one per 128-bit slice of the payload (21)
      - 128
+
+The column store is built as bit slices of about three 32 x 46 register
+files each, one ``ldg_ram_1r1w`` per slice, so that each slice's write
+enable comes from its own register. Each slice stays above the 4,096 bits
+that the RAM wrapper would build from flip-flops. A 64-antenna lane has 15
+slices and 45 register files, as many as the undivided store, and a
+16-antenna lane has three slices of four register files.
 
 Reads that select among many registers use registered or decoded one-hot
 selects, so that a tag bit drives a decoder and not the multiplexer: the
@@ -819,6 +829,43 @@ that lane's rows, so no register drives the fill inputs of more than one
 lane. The dispatcher reads only the control fields and gets its own narrow
 copy of them. Layer-table write-backs from the eight lanes are taken in
 rotating order, one at a time.
+
+The controls that steer a whole 2,048-bit row are registered in one copy
+per group of four antennas (128 bits), as in the lane. The copies are
+loaded in the cycle before the row leaves the SRAM, from the read stage
+before the last, so the fill latency above is unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 32 24
+
+   * - register
+     - copies
+     - loads per copy bit
+   * - normalization shift (as n + 3), active-antenna flag
+     - one per four active antennas (16 at 64 antennas)
+     - eight normalizers
+   * - layer-table row select of the normalizer output
+     - one per four antennas of the row (16)
+     - 128 multiplexer selects
+   * - load enable of a lane's output register
+     - one per four antennas and one for the control fields (17 per lane)
+     - 128 flip-flops
+   * - row select of the SRAM read data (one-hot)
+     - one per 128 bits of the row (16)
+     - 128 AND inputs
+   * - layer-table write-back held, as the select of the SRAM write data
+     - one per four antennas of the row (16)
+     - 128 multiplexer selects
+
+The shift and the antenna flags load in every cycle, because they are read
+only with a valid row. A group of four antennas is either wholly active or
+wholly inactive, since a job has 16, 32 or 64 antennas. The write data of
+the SRAM macros loads in every cycle too, without an enable, and only the
+registered write enable decides whether a macro writes it. A column write
+waits while a layer-table write-back is held, also in the cycle in which
+one of an aborted slot is dropped, so that the write data select is a
+register and not the port arbitration.
 
 A bundle's state changes as the request that earns it is issued: the first
 column write makes it FILLING, the layer-table write makes it READY, and the
