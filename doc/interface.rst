@@ -294,9 +294,14 @@ tag, status and error code, and every other field is zero.
        the expected one
    * - 28..31
      - cycles
-     - ``c_last - c_first``, where c_first is the cycle in which the job's
-       first beat (its start-of-job beat) is accepted on any input stream,
-       channel columns included, and c_last the cycle in which its last
+     - ``c_last - c_first``. c_first is the cycle in which the job's first
+       beat is accepted at its port, on whichever input stream (channel
+       columns included) that happens first. The first beat is the
+       start-of-job beat that the ingress takes as the start of the job's
+       input. A start-of-job beat that the ingress drops, because its tag is
+       not the expected job's, its tag is cancelled or the ingress is still
+       resynchronizing after reset, sets no job's c_first, even when its tag
+       is that of a later job. c_last is the cycle in which the job's last
        output beat is accepted
    * - 64..127
      - sinr_mean
