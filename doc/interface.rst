@@ -346,7 +346,7 @@ access phase outside reset.
    * - 0x010
      - IRQ_STATUS
      - W1C
-     - [0] JOB_DONE, [1] ERROR, [2] ABORT_DONE
+     - [0] JOB_DONE (a record was written), [1] ERROR, [2] ABORT_DONE
    * - 0x014
      - IRQ_ENABLE
      - RW
@@ -428,9 +428,18 @@ third waits until job N has written its record.
 
 When a job's last output beat has left, the engine writes the job's record
 with one INCR burst of sixteen beats (AWID 0, AWSIZE 3) at
-``CPL_BASE + 128 * CPL_PROD``, advances CPL_PROD and JOBS_DONE after the
-write response, and sets IRQ_STATUS.JOB_DONE. The block has at most one
-read and one write burst outstanding.
+``CPL_BASE + 128 * CPL_PROD``. The block has at most one read and one write
+burst outstanding.
+
+CPL_PROD and JOBS_DONE advance past a record within four cycles of its write
+response, and IRQ_STATUS.JOB_DONE is set in the same cycle. This holds for
+every record the block writes: a completed or aborted job's record, the
+record of a rejected descriptor (status 1 or 2), and a record whose write
+ended with an AXI4 error response. Where the Errors table below raises
+IRQ_STATUS.ERROR for a record, ERROR is set in that same cycle as well. A
+software handler can therefore drain the completion ring on JOB_DONE alone.
+An error that writes no record (a descriptor read discarded during an abort
+or after ENABLE is cleared) raises ERROR without JOB_DONE.
 
 Errors
 ------
@@ -443,15 +452,17 @@ Errors
    * - malformed descriptor
      - the job is not started. Once every earlier job has written its
        record, a record with status 1 and the error code is written,
-       ERROR_INFO is set, IRQ_STATUS.ERROR is raised and the ring halts
-       (STATUS.HALTED). The job's tag is marked cancelled, so input beats of
-       that job are dropped silently. Software fixes the descriptor or moves
-       DESC_CONS past it and writes CTRL.RESTART
+       ERROR_INFO is set, the record's write response raises
+       IRQ_STATUS.ERROR together with JOB_DONE, and the ring halts
+       (STATUS.HALTED). The job's tag is marked cancelled, so input beats
+       of that job are dropped silently. Software fixes the descriptor or
+       moves DESC_CONS past it and writes CTRL.RESTART
    * - AXI4 error response on a descriptor read
      - as a malformed descriptor, with status 2 and code ``ERR_AXI_READ``
    * - AXI4 error response on a record write
-     - IRQ_STATUS.ERROR, ERROR_INFO with ``ERR_AXI_WRITE``, the ring halts.
-       CPL_PROD and JOBS_DONE still advance past the record
+     - IRQ_STATUS.ERROR together with JOB_DONE, ERROR_INFO with
+       ``ERR_AXI_WRITE``, and the ring halts. CPL_PROD and JOBS_DONE still
+       advance past the record
    * - TLAST early or late on an input
      - counted in framing_errors and flagged, once per item padded or
        dropped. An item cut short by an early TLAST is completed with zeros
