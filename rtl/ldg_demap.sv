@@ -18,6 +18,7 @@ module ldg_demap
     input  logic         [ NUM_SLOTS-1:0]                       abort_slots_i,
     input  logic                                                in_valid_i,
     input  logic         [    SLOT_W-1:0]                       in_slot_i,
+    input  logic         [HalfLayers-1:0][    SLOT_W-1:0]       in_slot_copy_i,
     input  logic                                                in_half_i,
     input  logic                                                in_last_half_i,
     input  logic                                                in_first_i,
@@ -27,6 +28,7 @@ module ldg_demap
     input  demap_param_t [HalfLayers-1:0]                       in_param_i,
     output logic                                                out_valid_o,
     output logic         [    SLOT_W-1:0]                       out_slot_o,
+    output logic         [           1:0][    SLOT_W-1:0]       out_slot_copy_o,
     output logic         [HalfCopies-1:0]                       out_half_copy_o,
     output logic                                                out_last_half_o,
     output logic                                                out_first_o,
@@ -43,6 +45,7 @@ module ldg_demap
   localparam logic [AccW-1:0] AccBias = AccW'(1) << 15;  // rounding of the final mean
   localparam int unsigned LayersPerCopy = 4;
   localparam int unsigned StartCopies = MAX_LAYERS / LayersPerCopy;
+  localparam int unsigned AccCopies = MAX_LAYERS / 2;
 
   if (CFG.max_layers > MAX_LAYERS) begin : gen_layer_check
     $error("ldg_demap: more layers than the datapath carries");
@@ -115,9 +118,34 @@ module ldg_demap
   // The half flag selects the formatter's join of two halves, so it leaves with one copy per
   // 128 bits of the joined RE
   logic [HalfCopies-1:0] half_copy_q;
+  logic [1:0][SLOT_W-1:0] slot_copy_q;
 
-  always_ff @(posedge clk_i) begin
-    half_copy_q <= {HalfCopies{meta_q[Latency-1].half}};
+  for (genvar c = 0; c < 2; c++) begin : gen_slot_copy
+    always_ff @(posedge clk_i) begin
+      slot_copy_q[c] <= meta_q[Latency-1].slot;
+    end
+  end
+
+  for (genvar c = 0; c < HalfCopies; c++) begin : gen_half_copy
+    always_ff @(posedge clk_i) begin
+      half_copy_q[c] <= meta_q[Latency-1].half;
+    end
+  end
+
+  // Bit-order table of the job in stage 8, selected with one slot copy per two modulations
+  bit_order_table_t order_table;
+  logic [1:0][SLOT_W-1:0] order_slot_copy_q;
+
+  for (genvar c = 0; c < 2; c++) begin : gen_order_copy
+    always_ff @(posedge clk_i) begin
+      order_slot_copy_q[c] <= meta_q[7].slot;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned m = 0; m < 4; m++) begin
+      order_table[m] = job_i[order_slot_copy_q[m/2]].bit_order[m];
+    end
   end
 
   // Layer datapaths
@@ -134,11 +162,11 @@ module ldg_demap
         .clk_i      (clk_i),
         .z_i        (in_z_i[l]),
         .param_i    (in_param_i[l]),
-        .mod_i      (job_i[in_slot_i].modulation[layer]),
-        .scale_i    (job_i[in_slot_i].llr_scale[layer]),
-        .active_i   (LAYER_CNT_W'(layer) < job_i[in_slot_i].layers),
-        .symbols_i  (job_i[in_slot_i].out_symbols),
-        .order_i    (job_i[meta_q[8].slot].bit_order),
+        .mod_i      (job_i[in_slot_copy_i[l]].modulation[layer]),
+        .scale_i    (job_i[in_slot_copy_i[l]].llr_scale[layer]),
+        .active_i   (LAYER_CNT_W'(layer) < job_i[in_slot_copy_i[l]].layers),
+        .symbols_i  (job_i[in_slot_copy_i[l]].out_symbols),
+        .order_i    (order_table),
         .bytes_o    (layer_bytes[l]),
         .sat_count_o(layer_sat[l])
     );
@@ -147,6 +175,7 @@ module ldg_demap
   assign out_valid_o = valid_q[Latency];
   assign out_slot_o = meta_q[Latency].slot;
   assign out_half_copy_o = half_copy_q;
+  assign out_slot_copy_o = slot_copy_q;
   assign out_last_half_o = meta_q[Latency].last_half;
   assign out_first_o = meta_q[Latency].first;
   assign out_last_symbol_o = meta_q[Latency].last_symbol;
@@ -186,10 +215,11 @@ module ldg_demap
 
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < HalfLayers / LayersPerCopy; c++) begin
-      inverse_copy_q[c] <= job_i[in_slot_i].inv_re_count;
+      inverse_copy_q[c] <= job_i[in_slot_copy_i[c*LayersPerCopy]].inv_re_count;
     end
     for (int unsigned l = 0; l < HalfLayers; l++) begin
-      if (LAYER_CNT_W'({in_half_i, 3'(l)}) < job_i[in_slot_i].layers && !in_param_i[l].zero) begin
+      if (LAYER_CNT_W'({in_half_i, 3'(l)}) < job_i[in_slot_copy_i[l]].layers &&
+          !in_param_i[l].zero) begin
         rho_fix_q[l] <= rho_fixed(in_param_i[l].rho_mant, in_param_i[l].rho_exp);
       end else begin
         rho_fix_q[l] <= '0;
@@ -211,6 +241,17 @@ module ldg_demap
 
   // The started flag gates a slot's 512 mean bits, so it has one copy per four layers
   logic [NUM_SLOTS-1:0][StartCopies-1:0] acc_started_copy_q;
+
+  // Slot and clear flag of the accumulator update, one copy per two layers (112 registers)
+  logic [AccCopies-1:0][SLOT_W-1:0] acc_slot_copy_q;
+  logic [AccCopies-1:0] acc_clear_copy_q;
+
+  for (genvar c = 0; c < AccCopies; c++) begin : gen_acc_copy
+    always_ff @(posedge clk_i) begin
+      acc_slot_copy_q[c]  <= meta_q[2].slot;
+      acc_clear_copy_q[c] <= meta_q[2].first && !meta_q[2].half;
+    end
+  end
 
   assign acc_clear = meta_q[3].first && !meta_q[3].half;
   assign acc_valid = valid_q[3] && (meta_q[3].half ? acc_first_valid_q :
@@ -242,10 +283,10 @@ module ldg_demap
     end else if (acc_valid) begin
       for (int unsigned u = 0; u < MAX_LAYERS; u++) begin
         if (u / HalfLayers == 32'(meta_q[3].half)) begin
-          acc_q[meta_q[3].slot][u] <= (acc_clear ? AccBias : acc_q[meta_q[3].slot][u]) +
-              AccW'(term_q[u%HalfLayers]);
-        end else if (acc_clear) begin
-          acc_q[meta_q[3].slot][u] <= AccBias;
+          acc_q[acc_slot_copy_q[u/2]][u] <= (acc_clear_copy_q[u/2] ? AccBias :
+              acc_q[acc_slot_copy_q[u/2]][u]) + AccW'(term_q[u%HalfLayers]);
+        end else if (acc_clear_copy_q[u/2]) begin
+          acc_q[acc_slot_copy_q[u/2]][u] <= AccBias;
         end
       end
     end
@@ -271,6 +312,10 @@ module ldg_demap
   else $error("ldg_demap: input for an empty job slot");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   in_valid_i |-> in_slot_copy_i == {HalfLayers{in_slot_i}})
+  else $error("ldg_demap: copies of the input slot disagree");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    in_valid_i && in_half_i |-> job_i[in_slot_i].layers > LAYER_CNT_W'(HalfLayers))
   else $error("ldg_demap: second half for a job of eight layers or fewer");
 
@@ -278,13 +323,33 @@ module ldg_demap
                    in_valid_i && !in_last_half_i |=> in_valid_i && in_half_i && in_last_half_i)
   else $error("ldg_demap: first half not followed by the second");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   inverse_copy_q == {(HalfLayers / LayersPerCopy) {inverse_copy_q[0]}})
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      in_valid_i
+  ) |-> inverse_copy_q == {(HalfLayers / LayersPerCopy) {inverse_copy_q[0]}})
   else $error("ldg_demap: copies of the reciprocal RE count disagree");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   half_copy_q == {HalfCopies{meta_q[Latency].half}})
+                   half_copy_q == {HalfCopies{meta_q[Latency].half}} &&
+                   slot_copy_q == {2{meta_q[Latency].slot}})
   else $error("ldg_demap: copies of the output half flag disagree");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   valid_q[8] |-> order_slot_copy_q == {2{meta_q[8].slot}})
+  else $error("ldg_demap: copies of the bit-order slot disagree");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   valid_q[3] |-> acc_slot_copy_q == {AccCopies{meta_q[3].slot}} &&
+                   acc_clear_copy_q == {AccCopies{acc_clear}})
+  else $error("ldg_demap: copies of the accumulator slot or clear flag disagree");
+
+  for (genvar l = 0; l < HalfLayers; l++) begin : gen_layer_checks
+    for (genvar j = 1; j < 4; j++) begin : gen_shift_copy_check
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       gen_layer[l].u_layer.llr_shift_copy_q[j] ==
+                       gen_layer[l].u_layer.llr_shift_copy_q[0])
+      else $error("ldg_demap: copies of layer %0d's LLR shift disagree", l);
+    end
+  end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : gen_started_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) acc_started_copy_q[s] inside {'0, '1})

@@ -156,7 +156,7 @@ module ldg_demap_layer
   // Stage 2: weight shift, lambda mantissa and the LLR shift
   logic signed [WeightW-1:0] weight_wide_q[2];
   logic [MANT_W-1:0] lam_mant_q[2:5];
-  logic signed [ShiftW-1:0] llr_shift_q[2:6];
+  logic signed [ShiftW-1:0] llr_shift_q[2:5];
   logic signed [ShiftW+3:0] llr_shift;
   logic [MANT_W-1:0] lam_mant;
 
@@ -183,7 +183,7 @@ module ldg_demap_layer
     for (int unsigned stage = 3; stage <= 5; stage++) begin
       lam_mant_q[stage] <= lam_mant_q[stage-1];
     end
-    for (int unsigned stage = 3; stage <= 6; stage++) begin
+    for (int unsigned stage = 3; stage <= 5; stage++) begin
       llr_shift_q[stage] <= llr_shift_q[stage-1];
     end
   end
@@ -251,8 +251,16 @@ module ldg_demap_layer
     end
   end
 
-  // Stage 6: scale by lambda
+  // Stage 6: scale by lambda. The LLR shift of stage 7 has one copy per label bit, for the
+  // shifters of both axes.
   logic signed [ScaledW-1:0] scaled_q[2][AxisBits];
+  logic signed [ShiftW-1:0] llr_shift_copy_q[AxisBits];
+
+  for (genvar j = 0; j < AxisBits; j++) begin : gen_shift_copy
+    always_ff @(posedge clk_i) begin
+      llr_shift_copy_q[j] <= llr_shift_q[5];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned axis = 0; axis < 2; axis++) begin
@@ -268,10 +276,10 @@ module ldg_demap_layer
   always_ff @(posedge clk_i) begin
     for (int unsigned axis = 0; axis < 2; axis++) begin
       for (int unsigned j = 0; j < AxisBits; j++) begin
-        if (llr_shift_q[6] >= 0) begin
-          llr_wide_q[axis][j] <= LlrWideW'(scaled_q[axis][j]) <<< llr_shift_q[6];
+        if (llr_shift_copy_q[j] >= 0) begin
+          llr_wide_q[axis][j] <= LlrWideW'(scaled_q[axis][j]) <<< llr_shift_copy_q[j];
         end else begin
-          llr_wide_q[axis][j] <= LlrWideW'(scaled_q[axis][j]) >>> (-llr_shift_q[6]);
+          llr_wide_q[axis][j] <= LlrWideW'(scaled_q[axis][j]) >>> (-llr_shift_copy_q[j]);
         end
       end
     end

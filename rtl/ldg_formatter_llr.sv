@@ -9,38 +9,39 @@ module ldg_formatter_llr
     parameter int unsigned DEPTH = 32,
     localparam int unsigned HalfCopies = 2 * NARROW_W / 128
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
     // Only the layout fields and the tag are read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_slots_t                   job_i,
+    input  job_slots_t                               job_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [ NUM_SLOTS-1:0] abort_slots_i,
+    input  logic        [ NUM_SLOTS-1:0]             abort_slots_i,
     // Demapper halves
-    input  logic                         llr_valid_i,
-    input  logic        [    SLOT_W-1:0] llr_slot_i,
-    input  logic        [HalfCopies-1:0] llr_half_copy_i,
-    input  logic                         llr_last_half_i,
-    input  logic                         llr_first_i,
-    input  logic                         llr_last_symbol_i,
-    input  logic                         llr_last_job_i,
-    input  logic        [  NARROW_W-1:0] llr_data_i,
-    output logic                         llr_credit_o,
+    input  logic                                     llr_valid_i,
+    input  logic        [    SLOT_W-1:0]             llr_slot_i,
+    input  logic        [           1:0][SLOT_W-1:0] llr_slot_copy_i,
+    input  logic        [HalfCopies-1:0]             llr_half_copy_i,
+    input  logic                                     llr_last_half_i,
+    input  logic                                     llr_first_i,
+    input  logic                                     llr_last_symbol_i,
+    input  logic                                     llr_last_job_i,
+    input  logic        [  NARROW_W-1:0]             llr_data_i,
+    output logic                                     llr_credit_o,
     // Stream
-    output narrow_out_t                  llr_o,
-    input  logic                         llr_tready_i,
-    output logic        [           1:0] llr_re_gone_o,
+    output narrow_out_t                              llr_o,
+    input  logic                                     llr_tready_i,
+    output logic        [           1:0]             llr_re_gone_o,
     // Job end
-    input  logic                         end_busy_i,
-    output logic                         llr_end_push_o,
-    output logic                         llr_out_valid_o,
-    output logic        [    SLOT_W-1:0] llr_out_slot_o,
-    output logic                         llr_out_re_first_o,
-    output logic                         llr_out_re_end_o,
-    output logic                         llr_out_job_end_o,
-    output logic                         llr_fire_o,
-    output logic                         llr_drop_o,
-    output logic                         llr_close_needed_o
+    input  logic                                     end_busy_i,
+    output logic                                     llr_end_push_o,
+    output logic                                     llr_out_valid_o,
+    output logic        [    SLOT_W-1:0]             llr_out_slot_o,
+    output logic                                     llr_out_re_first_o,
+    output logic                                     llr_out_re_end_o,
+    output logic                                     llr_out_job_end_o,
+    output logic                                     llr_fire_o,
+    output logic                                     llr_drop_o,
+    output logic                                     llr_close_needed_o
 );
 
   localparam int unsigned UnitW = 16;  // two LLR bytes, the smallest step of a layer
@@ -180,7 +181,12 @@ module ldg_formatter_llr
     low_half_q <= llr_data_i;
   end
 
-  assign llr_layout = layout_q[llr_slot_i];
+  // The slot copies split the layout and job lookups between them
+  always_comb begin
+    llr_layout = layout_q[llr_slot_copy_i[0]];
+    llr_layout.gap = layout_q[llr_slot_copy_i[1]].gap;
+  end
+
   for (genvar c = 0; c < HalfCopies; c++) begin : gen_join
     localparam int unsigned Low = (c % (HalfCopies / 2)) * 128;
 
@@ -193,8 +199,8 @@ module ldg_formatter_llr
   assign pack_valid = llr_valid_i && llr_last_half_i;
   assign pack_meta = '{
           slot: llr_slot_i,
-          tag: job_i[llr_slot_i].tag,
-          symbols: job_i[llr_slot_i].out_symbols,
+          tag: job_i[llr_slot_copy_i[0]].tag,
+          symbols: job_i[llr_slot_copy_i[0]].out_symbols,
           first: llr_first_i,
           last_symbol: llr_last_symbol_i,
           last_job: llr_last_job_i,

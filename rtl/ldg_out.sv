@@ -75,6 +75,17 @@ module ldg_out
   // release, so the datapaths see whole REs and the credits stay exact. The formatter drops it.
   logic [SLOT_W-1:0] issue_slot_q;
 
+  // The demapper looks up each layer's job parameters with its own copy of the slot
+  logic [HalfLayers-1:0][SLOT_W-1:0] issue_slot_copy_q;
+
+  for (genvar c = 0; c < HalfLayers; c++) begin : gen_slot_copy
+    always_ff @(posedge clk_i) begin
+      if (rel_ok) begin
+        issue_slot_copy_q[c] <= rel_i.slot;
+      end
+    end
+  end
+
   assign held_aborted = half_q && abort_i.slots[issue_slot_q];
   assign route_slot = held_aborted ? issue_slot_q : rel_i.slot;
   assign rel_downlink = job_i[route_slot].mode == MODE_DOWNLINK;
@@ -198,6 +209,7 @@ module ldg_out
 
   logic demap_valid;
   logic [SLOT_W-1:0] demap_slot;
+  logic [1:0][SLOT_W-1:0] demap_slot_copy;
   logic [2*NARROW_W/128-1:0] demap_half;
   logic demap_last_half;
   logic demap_first;
@@ -216,6 +228,7 @@ module ldg_out
       .abort_slots_i    (abort_i.slots),
       .in_valid_i       (demap_valid_q),
       .in_slot_i        (issue_slot_q),
+      .in_slot_copy_i   (issue_slot_copy_q),
       .in_half_i        (issue_half_q),
       .in_last_half_i   (issue_last_half_q),
       .in_first_i       (issue_first_q),
@@ -225,6 +238,7 @@ module ldg_out
       .in_param_i       (issue_param_q),
       .out_valid_o      (demap_valid),
       .out_slot_o       (demap_slot),
+      .out_slot_copy_o  (demap_slot_copy),
       .out_half_copy_o  (demap_half),
       .out_last_half_o  (demap_last_half),
       .out_first_o      (demap_first),
@@ -289,6 +303,7 @@ module ldg_out
       .abort_idle_o     (formatter_abort_idle),
       .llr_valid_i      (demap_valid),
       .llr_slot_i       (demap_slot),
+      .llr_slot_copy_i  (demap_slot_copy),
       .llr_half_copy_i  (demap_half),
       .llr_last_half_i  (demap_last_half),
       .llr_first_i      (demap_first),
