@@ -1125,12 +1125,27 @@ assertion checks that they agree. The copies change no timing at the ports.
    * - demapper half flag, for joining two halves in the formatter
      - one per 128 bits of the RE entry (8)
      - 128
+   * - router slot for the demapper's parameter lookups
+     - one per layer (8)
+     - about 60 (modulation, scale, layer count, RE count)
    * - demapper reciprocal RE count (SINR terms)
      - one per four layers (2)
      - 128 multiplier inputs
+   * - demapper slot and clear flag of the SINR accumulator update
+     - one per two layers (8)
+     - 112 multiplexer selects
    * - demapper started flag of a slot's SINR means
      - one per four layers (4 per slot)
      - 128
+   * - demapper slot of the bit-order table lookup
+     - one per two modulations (2)
+     - 80
+   * - demapper LLR shift of stage 7
+     - one per label bit in each layer (4)
+     - 98 shifter selects
+   * - demapper output slot, for the formatter's layout and tag lookups
+     - two
+     - 96 (gaps) and about 64 (unit counts, total, tag)
    * - precoder output gain and shift
      - one per antenna (32)
      - two multipliers, 74 shifter selects
