@@ -786,6 +786,9 @@ module ldg_formal_chan
         end
       end
 
+      // The write data select has one copy of the table register's valid per antenna group
+      assert (u_chan_buf.tw_select_copy_q == (u_chan_buf.tw_valid_q ? '1 : '0));
+
       // Fill rows in the lanes' output registers and the dispatcher's note
       assert (u_chan_buf.note_q.valid == (u_chan_buf.fill_valid_q != '0));
       assert ((u_chan_buf.fill_valid_q & (u_chan_buf.fill_valid_q - 1'b1)) == '0);
