@@ -14,6 +14,7 @@ from ldg_stim import (  # noqa: E402
     MODE_BOX,
     MODE_DOWNLINK,
     MODE_MMSE,
+    Beat,
     Case,
     Epoch,
     Job,
@@ -703,6 +704,32 @@ def axi_read_error(name):
     return result
 
 
+def rejected_between_case(name, bad_fields, **knobs):
+    """A good job, a rejected descriptor with its beats sent, and a good job fetched after RESTART.
+    The testbench reads IRQ_STATUS again after its W1C write while the ring is halted."""
+    result = new_case(name, "ci", irq_recheck=1, **knobs)
+    rng = rng_of(name)
+    epoch = Epoch()
+    epoch.add(uplink(rng, 0, layers=4, iterations=2, bundle_size=2, bundle_count=2, symbols=2), rng)
+    epoch.add(uplink(rng, 1, layers=2, iterations=1, bundle_size=2, bundle_count=1, symbols=1, first_bundle=2,
+                     **bad_fields), rng)
+    epoch.add(uplink(rng, 2, layers=3, iterations=2, bundle_size=3, bundle_count=2, symbols=2, first_bundle=3), rng)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def desc_rejected_irq(name):
+    """Malformed descriptor (K = 0) between two good jobs"""
+    return rejected_between_case(name, dict(raw_iterations=0))
+
+
+@case()
+def axi_read_error_irq(name):
+    """Descriptor read with an error response between two good jobs"""
+    return rejected_between_case(name, {}, read_error_index=1)
+
+
 @case()
 def axi_write_error(name):
     result = new_case(name, "ci", write_error_record=0)
@@ -728,6 +755,35 @@ def tag_stray_beat(name):
         epoch.beats[stream].insert(0, stray)
     result.epochs.append(epoch)
     return result
+
+
+def stray_later_job_case(name, stray_stream, **knobs):
+    """Three uplink jobs. While job 0 is expected, a start-of-job beat with job 2's tag arrives on
+    one input and is dropped, long before job 2 is accepted and sends its own first beat. Job 1
+    has the most symbols and its received vectors come slowly, so job 2's channel starts while they
+    still arrive."""
+    result = new_case(name, "ci", dropped_first_job=2, rx_gap=70, **knobs)
+    rng = rng_of(name)
+    epoch = Epoch()
+    for index, symbols in enumerate((2, 16, 2)):
+        epoch.add(uplink(rng, index, layers=4, iterations=2, bundle_size=2, bundle_count=2, symbols=symbols,
+                         first_bundle=2 * index), rng)
+    stray = Beat(stray_stream, -1, 1, 2, 0, 1, int(rng.integers(0, 2**62)))
+    epoch.beats[stray_stream].insert(0, stray)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def tag_stray_later_job(name):
+    """The dropped beat and job 2's first beat are both on the channel stream"""
+    return stray_later_job_case(name, "chan", first_stream=1)
+
+
+@case()
+def tag_stray_later_job_rx(name):
+    """The dropped beat is on the received-vector stream, job 2's first beat on the channel stream"""
+    return stray_later_job_case(name, "rx", first_stream=1, stream_delay=300)
 
 
 @case()
