@@ -15,6 +15,10 @@ module tb_ldg_top;
   localparam int SPLIT_RESET = CFG.num_bundles / 2;
   localparam int MAX_REPORTS = 20;
   localparam int NUM_OUT_STREAMS = 2;
+  // JOB_DONE follows a record's write response within this many cycles, and an APB read or write
+  // of IRQ_STATUS may act up to two cycles either side of its access edge
+  localparam longint JOB_DONE_CYCLES = 4;
+  localparam longint APB_SLACK = 2;
 
   // Testbench code reads only the fields of the wide package structs that it checks, and the
   // case reader fills some variables through $fscanf, which lint does not follow.
@@ -361,6 +365,12 @@ module tb_ldg_top;
 
   longint last_chan_in[int];
 
+  // Record write responses since reset and the last W1C clear of IRQ_STATUS.JOB_DONE, as edge
+  // numbers, and the first dropped start-of-job beat of each tag in the epoch
+  longint record_done_edges[$];
+  longint job_done_clear_edge;
+  longint dropped_sof_cycle[int];
+
   // Output beats as they left the block, for the accuracy reports
   int out_dump_fd = 0;
 
@@ -378,7 +388,13 @@ module tb_ldg_top;
     if (position < 0 || position >= model.uses[stream].size()) return;
     if (stream == STREAM_RX && first_rx_cycle < 0) first_rx_cycle = cycle;
     use_entry = model.uses[stream][position];
-    if (use_entry.job < 0) return;
+    if (use_entry.job < 0) begin
+      if (model.beats[stream][position].user.sof && !dropped_sof_cycle.exists(
+              int'(model.beats[stream][position].user.tag)
+          ))
+        dropped_sof_cycle[int'(model.beats[stream][position].user.tag)] = cycle;
+      return;
+    end
     in_count[use_entry.job][stream]++;
     if (watched != null && watched.at_event == "in" && trigger_cycle < 0 &&
         watched.at_args[0] == stream && watched.at_args[1] == model.jobs[use_entry.job].index &&
@@ -680,6 +696,39 @@ module tb_ldg_top;
     aborted_record_jobs.delete();
   endfunction
 
+  // The case needs a start-of-job beat with the job's tag dropped before the job's own first beat,
+  // and that first beat on the stream it names, ahead of the other streams
+  function automatic void check_dropped_first(int j);
+    int tag;
+    int stream;
+    tag = int'(model.jobs[j].job.tag);
+    stream = knob("first_stream", -1);
+    if (!dropped_sof_cycle.exists(tag) || dropped_sof_cycle[tag] >= first_in[j]) begin
+      fail($sformatf(
+           "job %0d: no start-of-job beat with its tag dropped before its first beat (cycle %0d)",
+           model.jobs[j].index,
+           first_in[j]
+           ));
+      return;
+    end
+    $display("job %0d: start-of-job beat with its tag dropped at cycle %0d, first beat at %0d",
+             model.jobs[j].index, dropped_sof_cycle[tag], first_in[j]);
+    if (stream < 0) return;
+    foreach (first_in_stream[j][other]) begin
+      if (other == stream ? first_in_stream[j][other] != first_in[j] :
+          first_in_stream[j][other] >= 0 && first_in_stream[j][other] <= first_in[j]) begin
+        fail($sformatf(
+             "job %0d: first beat not on stream %0d alone (rx %0d, chan %0d, sym %0d)",
+             model.jobs[j].index,
+             stream,
+             first_in_stream[j][STREAM_RX],
+             first_in_stream[j][STREAM_CHAN],
+             first_in_stream[j][STREAM_SYM]
+             ));
+      end
+    end
+  endfunction
+
   // Completion records against the model, and cycles against the ports
   function automatic void check_record(logic [AXI_ADDR_W-1:0] entry_addr,
                                        logic [8*RECORD_BYTES-1:0] entry_data,
@@ -777,6 +826,7 @@ module tb_ldg_top;
         end
       end else begin
         measured = last_out[j] - first_in[j];
+        if (knob("dropped_first_job", -1) == int'(expected.index)) check_dropped_first(j);
         if (longint'(seen.cycles) != measured) begin
           fail($sformatf(
                "job %0d: record cycles %0d, measured %0d (first rx %0d, chan %0d, sym %0d, last out %0d)",
@@ -804,7 +854,10 @@ module tb_ldg_top;
             watched.at_args[0] == records_in_epoch)
           trigger_cycle = cycle;
       end
-      if (axi_rsp.b_valid && axi_req.b_ready) write_open = 1'b0;
+      if (axi_rsp.b_valid && axi_req.b_ready) begin
+        write_open = 1'b0;
+        record_done_edges.push_back(cycle);
+      end
       if (axi_req.ar_valid && axi_rsp.ar_ready) begin
         read_open = 1'b1;
         reads_in_epoch++;
@@ -846,6 +899,8 @@ module tb_ldg_top;
       write_open = 1'b0;
       ar_valid_before = 1'b0;
       rx_stall_run = 0;
+      record_done_edges.delete();
+      job_done_clear_edge = cycle;
     end
   end
 
@@ -1117,8 +1172,41 @@ module tb_ldg_top;
     if (count > 0) reg_write(REG_DESC_PROD, desc_prod);
   endtask
 
+  // IRQ_STATUS.JOB_DONE read at the given edge against the record write responses: set once a
+  // response has settled since the last clear, and never set without one
+  function automatic void check_job_done(logic [31:0] status, longint read_edge);
+    longint settled;
+    int recent;
+    settled = -1;
+    recent  = 0;
+    foreach (record_done_edges[n]) begin
+      if (record_done_edges[n] > job_done_clear_edge + APB_SLACK &&
+          record_done_edges[n] + JOB_DONE_CYCLES + APB_SLACK <= read_edge)
+        settled = record_done_edges[n];
+      if (record_done_edges[n] + JOB_DONE_CYCLES + APB_SLACK >= job_done_clear_edge &&
+          record_done_edges[n] <= read_edge)
+        recent++;
+    end
+    if (settled >= 0 && !status[IRQ_JOB_DONE]) begin
+      fail($sformatf(
+           "IRQ_STATUS %h at cycle %0d: JOB_DONE clear after a record's write response at cycle %0d",
+           status,
+           read_edge,
+           settled
+           ));
+    end
+    if (status[IRQ_JOB_DONE] && recent == 0) begin
+      fail($sformatf(
+           "IRQ_STATUS %h: JOB_DONE set with no record written since its clear at cycle %0d",
+           status,
+           job_done_clear_edge
+           ));
+    end
+  endfunction
+
   task automatic service_irq(bit polled);
     logic [31:0] status;
+    logic [31:0] again;
     logic [31:0] info;
     logic [31:0] block_status;
     logic [31:0] producer;
@@ -1126,11 +1214,13 @@ module tb_ldg_top;
     int code;
     int index;
     reg_read(REG_IRQ_STATUS, status);
+    check_job_done(status, cycle - 1);
     if (status[IRQ_W-1:0] == 0) begin
       if (!polled) fail("irq_o high with no enabled IRQ_STATUS bit");
       return;
     end
     reg_write(REG_IRQ_STATUS, status);
+    if (status[IRQ_JOB_DONE]) job_done_clear_edge = cycle - 1;
 
     if (status[IRQ_JOB_DONE] && knob("cpl_hold", 0) == 0) begin
       reg_read(REG_CPL_PROD, producer);
@@ -1140,6 +1230,8 @@ module tb_ldg_top;
     if (status[IRQ_ERROR]) begin
       reg_read(REG_ERROR_INFO, info);
       reg_read(REG_STATUS, block_status);
+      $display("cycle %0d: IRQ_STATUS %h, ERROR_INFO %h, STATUS %h, %0d records written", cycle,
+               status, info, block_status, record_done_edges.size());
       if (!block_status[STATUS_HALTED]) fail("ERROR interrupt without STATUS.HALTED");
       if (pending_error_code.size() == 0) begin
         fail($sformatf("unexpected ERROR interrupt, ERROR_INFO %h", info));
@@ -1151,6 +1243,26 @@ module tb_ldg_top;
         if (info[7:0] != 8'(code) || info[31:16] != 16'(index)) begin
           fail($sformatf("ERROR_INFO %h, expected code %0d index %0d", info, code, index));
         end
+        // An error record raises ERROR in the cycle it raises JOB_DONE
+        if (!status[IRQ_JOB_DONE]) begin
+          fail($sformatf(
+               "IRQ_STATUS %h: ERROR for the record of descriptor %0d without JOB_DONE",
+               status,
+               index
+               ));
+        end
+      end
+
+      // With the ring halted, the W1C write leaves both bits clear and the counts on the records
+      if (knob("irq_recheck", 0) != 0) begin
+        reg_read(REG_IRQ_STATUS, again);
+        check_job_done(again, cycle - 1);
+        if (again[IRQ_ERROR])
+          fail($sformatf("IRQ_STATUS %h after the W1C write of %h", again, status));
+        reg_expect(REG_JOBS_DONE, record_done_edges.size(), "JOBS_DONE while halted");
+        reg_expect(REG_CPL_PROD, record_done_edges.size() % cpl_size, "CPL_PROD while halted");
+        reg_read(REG_STATUS, block_status);
+        if (!block_status[STATUS_HALTED]) fail("STATUS.HALTED cleared by the W1C write");
       end
 
       // The ring halts on a rejected descriptor, so DESC_CONS still points at it
@@ -1164,6 +1276,10 @@ module tb_ldg_top;
       reg_write(REG_CTRL, (1 << CTRL_ENABLE) | (1 << CTRL_RESTART));
       reg_read(REG_STATUS, block_status);
       if (block_status[STATUS_HALTED]) fail("STATUS.HALTED stays set after RESTART");
+      if (knob("irq_recheck", 0) != 0) begin
+        reg_read(REG_IRQ_STATUS, again);
+        if (again[IRQ_ERROR]) fail($sformatf("IRQ_STATUS %h after RESTART", again));
+      end
     end
 
     if (status[IRQ_ABORT_DONE]) begin
@@ -1212,6 +1328,7 @@ module tb_ldg_top;
     aborted_records.delete();
     aborted_record_jobs.delete();
     in_count.delete();
+    dropped_sof_cycle.delete();
     foreach (model.jobs[j]) begin
       first_in.push_back(-1);
       first_in_stream.push_back('{-1, -1, -1});
@@ -1398,6 +1515,7 @@ module tb_ldg_top;
     reg_read(REG_STATUS, status);
     if (status[STATUS_ABORTING]) fail("STATUS.ABORTING still set with ABORT_DONE");
     reg_read(REG_IRQ_STATUS, irq_status);
+    check_job_done(irq_status, cycle - 1);
     if (!irq_status[IRQ_ABORT_DONE]) fail("irq_o high without IRQ_STATUS.ABORT_DONE");
     if (records_written > records_before_abort && !irq_status[IRQ_JOB_DONE]) begin
       fail("records written during the abort without IRQ_STATUS.JOB_DONE");
