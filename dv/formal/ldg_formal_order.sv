@@ -419,7 +419,8 @@ module ldg_formal_order
         assert (credit == '0);
         assert (u_reorder.head_q == u_dispatch.u_admit.next_seq_q[IdxW-1:0]);
         assert (u_reorder.admitted_q == '0 && u_reorder.written_q == '0);
-        assert (u_reorder.out_cnt_q == '0 && !u_reorder.read_valid_q);
+        assert (u_reorder.out_cnt_q == '0);
+        assert (!u_reorder.issue_valid_q && !u_reorder.read_valid_q);
       end
     end
   end
@@ -489,12 +490,27 @@ module ldg_formal_order
   logic [CountW-1:0] unread;  // admitted REs not yet read from the reorder buffer
   logic [Depth-1:0] window;  // admitted and not yet read
   logic [Depth-1:0] bank_bit;
+  // The reorder buffer's copies of its head pointer and its groups of 128 word bits
+  localparam int unsigned HeadCopies = 4 + SLOT_W + 3;
+  localparam int unsigned WordGroups = (PAYLOAD_W + 127) / 128;
+
   logic [1:0] out_count;
+  logic [1:0] in_flight;  // entries read and not yet in the output buffer
+  logic [IdxW-1:0] read_seq;  // sequence number in the read stage
+  logic [IdxW-1:0] issue_seq;  // sequence number in the issue stage
 
   assign head = u_reorder.head_q;
   assign out_count = u_reorder.out_cnt_q;
-  assign release_seq = head - IdxW'(out_count) - IdxW'(u_reorder.read_valid_q);
-  assign unread = open_q - CountW'(out_count) - CountW'(u_reorder.read_valid_q);
+  assign in_flight = 2'(u_reorder.issue_valid_q) + 2'(u_reorder.read_valid_q);
+  assign release_seq = head - IdxW'(out_count) - IdxW'(in_flight);
+  assign unread = open_q - CountW'(out_count) - CountW'(in_flight);
+  assign read_seq = release_seq + IdxW'(out_count);
+  assign issue_seq = read_seq + IdxW'(u_reorder.read_valid_q);
+
+  // Output buffer entry that holds the j-th release
+  function automatic logic [1:0] out_entry(int unsigned j);
+    return 2'((32'(u_reorder.out_rd_q) + j) % 3);
+  endfunction
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
@@ -722,10 +738,23 @@ module ldg_formal_order
         assert (meta.seq[IdxW-1:0] == u_dispatch.u_admit.next_seq_q[IdxW-1:0] - IdxW'(1));
         assert (open_q != '0);
       end
-      assert (32'(out_count) + 32'(u_reorder.read_valid_q) <= 2);
-      assert (32'(out_count) + 32'(u_reorder.read_valid_q) <= 32'(open_q));
-      assert (u_reorder.out_wr_q == (u_reorder.out_rd_q ^ out_count[0]));
+      assert (32'(out_count) + 32'(in_flight) <= 3);
+      assert (32'(out_count) + 32'(in_flight) <= 32'(open_q));
+      assert (32'(u_reorder.out_rd_q) < 3);
+      assert (u_reorder.out_wr_q == out_entry(32'(out_count)));
       assert (credit <= 2'd1);
+
+      // Copies of the steering registers
+      assert (u_reorder.head_copy_q == {HeadCopies{head}});
+      assert (u_reorder.read_bank_copy_q == {WordGroups{u_reorder.read_bank_q}});
+      for (int unsigned k = 0; k < 3; k++) begin
+        assert (u_reorder.out_read_copy_q[k] == {WordGroups{u_reorder.out_rd_q == 2'(k)}});
+        assert (u_reorder.out_write_copy_q[k] ==
+                {WordGroups{u_reorder.read_valid_q && u_reorder.out_wr_q == 2'(k)}});
+      end
+      for (int unsigned b = 0; b < 2; b++) begin
+        assert (u_reorder.grant_copy_q[b] == {WordGroups{u_reorder.grant_q[b]}});
+      end
 
       // The marked RE
       if (watch_q == WATCH_INSIDE) begin
@@ -740,19 +769,29 @@ module ldg_formal_order
         if (u_reorder.written_q[i]) assert (window[i] && bank_bit[i] == mark(SEQ_W'(i)));
         assert (32'(copies[i]) == 32'(window[i] && !u_reorder.written_q[i]));
       end
-      if (u_reorder.read_valid_q) begin
-        assert (u_reorder.read_bank_q == release_seq[0] ^ out_count[0]);
-        if (u_reorder.read_bank_q) begin
-          assert (u_reorder.gen_ram[1].u_ram.rd_data_o[0] ==
-                  mark(SEQ_W'(release_seq + IdxW'(out_count))));
+      assert (u_reorder.gen_ram[0].u_ram.gen_request.read_q ==
+              (u_reorder.issue_valid_q && !u_reorder.issue_bank_q));
+      assert (u_reorder.gen_ram[1].u_ram.gen_request.read_q ==
+              (u_reorder.issue_valid_q && u_reorder.issue_bank_q));
+      if (u_reorder.issue_valid_q) begin
+        assert (u_reorder.issue_bank_q == issue_seq[0]);
+        if (u_reorder.issue_bank_q) begin
+          assert (u_reorder.gen_ram[1].u_ram.gen_request.bit_read_q == mark(SEQ_W'(issue_seq)));
         end else begin
-          assert (u_reorder.gen_ram[0].u_ram.rd_data_o[0] ==
-                  mark(SEQ_W'(release_seq + IdxW'(out_count))));
+          assert (u_reorder.gen_ram[0].u_ram.gen_request.bit_read_q == mark(SEQ_W'(issue_seq)));
         end
       end
-      for (int unsigned j = 0; j < 2; j++) begin
+      if (u_reorder.read_valid_q) begin
+        assert (u_reorder.read_bank_q == read_seq[0]);
+        if (u_reorder.read_bank_q) begin
+          assert (u_reorder.gen_ram[1].u_ram.rd_data_o[0] == mark(SEQ_W'(read_seq)));
+        end else begin
+          assert (u_reorder.gen_ram[0].u_ram.rd_data_o[0] == mark(SEQ_W'(read_seq)));
+        end
+      end
+      for (int unsigned j = 0; j < 3; j++) begin
         if (2'(j) < out_count) begin
-          assert (u_reorder.out_q[1'(j)^u_reorder.out_rd_q].payload[0] ==
+          assert (u_reorder.gen_word[0].word_q[out_entry(j)][0] ==
                   mark(SEQ_W'(release_seq + IdxW'(j))));
         end
       end
@@ -838,14 +877,17 @@ module ldg_formal_order
       end
 
       // Slots in the output buffer and in every place of the lanes
-      for (int unsigned j = 0; j < 2; j++) begin
+      for (int unsigned j = 0; j < 3; j++) begin
         if (2'(j) < out_count) begin
-          assert (u_reorder.out_q[1'(j)^u_reorder.out_rd_q].slot ==
+          assert (u_reorder.out_side_q[out_entry(j)].slot ==
                   u_reorder.side_q[release_seq+IdxW'(j)].slot);
         end
       end
       if (u_reorder.read_valid_q) begin
-        assert (u_reorder.read_side_q.slot == u_reorder.side_q[release_seq+IdxW'(out_count)].slot);
+        assert (u_reorder.read_side_q.slot == u_reorder.side_q[read_seq].slot);
+      end
+      if (u_reorder.issue_valid_q) begin
+        assert (u_reorder.issue_side_q.slot == u_reorder.side_q[issue_seq].slot);
       end
       for (int unsigned l = 0; l < NumLanes; l++) begin
         for (int unsigned p = 0; p < Places; p++) begin
@@ -1029,8 +1071,10 @@ module ldg_formal_order
   end
 
   // Release. Once the marked RE is the oldest in flight and its result is in the reorder
-  // buffer, it leaves within LastBound cycles: the read, the output buffer and the longest stall.
-  localparam int unsigned LastBound = 2 + StallLimit;
+  // buffer, it leaves within LastBound cycles: the issue, the RAM's two-cycle read, and the
+  // longest stall at the output buffer. The RAM registers its request by the macros, which
+  // adds one cycle to the bound.
+  localparam int unsigned LastBound = 3 + StallLimit;
 
   logic [AgeW-1:0] last_age_q;
   logic last_ready;
@@ -1049,10 +1093,12 @@ module ldg_formal_order
       if (check_invariants) begin
         if (window[watch_seq_q]) begin
           assert (last_age_q == '0);
+        end else if (out_count == '0 && u_reorder.read_valid_q) begin
+          assert (last_age_q <= AgeW'(2));
         end else if (out_count == '0) begin
           assert (last_age_q <= AgeW'(1));
         end else begin
-          assert (32'(last_age_q) <= 2 + 32'(stall_q));
+          assert (32'(last_age_q) <= 3 + 32'(stall_q));
         end
         assert (32'(stall_q) <= StallLimit);
       end

@@ -16,7 +16,7 @@ cover: depth 90
 bmc: mode bmc
 bmc: depth 60
 abort: mode bmc
-abort: depth 37
+abort: depth 38
 drain: mode bmc
 drain: depth 32
 abort_cover: mode cover

@@ -112,11 +112,13 @@ at most 11, and at `chan:drain` depth 22, for aborts whose lanes and ingress are
 cycle 13.
 
 The cover runs show what the depths reach. In `order:abort_cover`, an abort drops REs in flight
-(step 6) and ends (step 10), and an RE admitted after it is released (step 36), so `order:abort`
-at depth 37 sees the first releases after an abort and no later ones. In `chan:abort_cover`, an
-abort frees a bundle its job had taken and ends (step 5), a later job reads the watched entry
-after the watched job was aborted (step 11), and a freed bundle is filled again (step 13), all
-inside the depth of `chan:abort`.
+(step 6) and ends (step 10), and an RE admitted after it is released (step 37), so `order:abort`
+at depth 38 sees the first releases after an abort and no later ones. The release came at step 36
+and the depth was 37 while the reorder buffer's banks read in one cycle. The RAM's request stage
+adds a cycle to every release, so the depth grew by one to keep that release inside it. In
+`chan:abort_cover`, an abort frees a bundle its job had taken and ends (step 5), a later job
+reads the watched entry after the watched job was aborted (step 11), and a freed bundle is
+filled again (step 13), all inside the depth of `chan:abort`.
 
 ## Progress
 
@@ -131,11 +133,11 @@ time, together with the ordering invariants:
 | Loop. Every context of every lane that holds an RE issues its final pass at most `LOOP_STAGES` x (passes - 1) cycles after its first, where passes is layers x iterations, plus one for the downlink norm pass. | 16 x 128 = 2048 cycles for the longest job |
 | Result FIFO. The head of every lane's result FIFO is taken by the reorder buffer within `HeadWait` cycles. A bank that refuses a lane grants the other one, which it then masks for a cycle. | 2 cycles |
 | Result. The marked RE's result is written into the reorder buffer within `ResultBound` cycles of its emitting pass on the sequencer's pass register: 14 cycles to the result FIFO, then at most one older result ahead of it and `HeadWait` + 1 cycles for each. | 20 cycles |
-| Release. Once the marked RE is the oldest RE in flight and its result is in the reorder buffer, it is released within `LastBound` cycles: the read, the output buffer and the longest stall. | 2 + 4 = 6 cycles |
+| Release. Once the marked RE is the oldest RE in flight and its result is in the reorder buffer, it is released within `LastBound` cycles: the issue, the bank's two-cycle read and the longest stall at the output buffer. The bound was 6 cycles while the banks read in one cycle. Their RAM now registers each request next to its macros, which adds exactly one cycle. | 3 + 4 = 7 cycles |
 
 `order:progress_cover` shows that the claims are not vacuous in this environment: a result
 FIFO head waits for the reorder buffer (step 33), a context issues its second pass (step 34),
-and the marked RE is released after its result was written behind an older RE (step 38). It
+and the marked RE is released after its result was written behind an older RE (step 39). It
 also reaches an emit retry that finds no credit (step 37), discussed below.
 
 The loop bound rests on invariants that tie each busy context's layer, iteration and norm flag
@@ -181,7 +183,7 @@ induction proves them along with the property.
 | `order:kind` | smtbmc bitwuzla | unbounded, induction depth 2 | every RE between admission and the reorder write sits in exactly one place (queue entry, context, pass register, emitting pass stage or FIFO entry), context passes run in their phase, credits add up, and every copy of the marker equals "this is the marked RE" |
 | `chan:kind` | smtbmc yices | unbounded, induction depth 8 | pending fill counts, bundle states against the dispatcher's view, the column writer against the channel stream, and the watched row holding the marker exactly when its bundle's job is the watched one |
 | `order:progress` | smtbmc bitwuzla | unbounded, induction depth 2 | those of `order:kind`, and for every busy context its position and passes left against the loop turns since its first pass, the dispatcher's copies of the job parameters, the slot of every RE in flight, each slot's count of open REs, and the place and age of the marked RE's result |
-| `order:abort` | abc bmc3 | bounded, depth 37 | none |
+| `order:abort` | abc bmc3 | bounded, depth 38 | none |
 | `order:drain` | abc bmc3 | bounded, depth 32 | none |
 | `chan:abort` | abc bmc3 | bounded, depth 16 | none |
 | `chan:drain` | abc bmc3 | bounded, depth 22 | none |
