@@ -407,9 +407,46 @@ module ldg_ctx_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !abort_i.active)
   else $error("ldg_ctx_seq: RE pushed during an abort");
 
+  // Contexts as the lane sees them: busy from an RE's first pass to the pass that emits its
+  // result, with the slot of that RE. No pass of an aborted slot reaches the lane, and every
+  // later pass of a context carries the slot of its RE.
+  logic [NumCtx-1:0] lane_busy_q;
+  logic [SLOT_W-1:0] lane_slot_q[NumCtx];
+  logic [NUM_SLOTS-1:0] abort_slots_q;
+  logic pass_work;
+  logic pass_start;
+  logic [CtxIdxW-1:0] pass_ctx;
+
+  assign pass_work  = pass_o.kind inside {PASS_ITER, PASS_NORM, PASS_EMIT};
+  assign pass_start = pass_o.kind == PASS_ITER && pass_o.first;
+  assign pass_ctx   = pass_o.ctx[CtxIdxW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_busy_q   <= '0;
+      abort_slots_q <= '0;
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        lane_slot_q[c] <= '0;
+      end
+    end else begin
+      abort_slots_q <= abort_i.slots;
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (abort_slots_q[lane_slot_q[c]]) lane_busy_q[c] <= 1'b0;
+      end
+      if (pass_work) begin
+        lane_busy_q[pass_ctx] <= !pass_o.emit;
+        lane_slot_q[pass_ctx] <= pass_o.slot;
+      end
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pass_d.kind != PASS_NONE |-> !abort_i.slots[pass_d.slot])
+      pass_o.kind != PASS_NONE |-> !abort_slots_q[pass_o.slot])
   else $error("ldg_ctx_seq: pass issued for an aborted job slot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_work && !pass_start |-> lane_busy_q[pass_ctx] && pass_o.slot == lane_slot_q[pass_ctx])
+  else $error("ldg_ctx_seq: pass of a context without an RE or with another RE's slot");
 
   // An aborted context retires in its next phase
   for (genvar c = 0; c < NumCtx; c++) begin : gen_abort_assert

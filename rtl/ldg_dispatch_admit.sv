@@ -521,8 +521,33 @@ module ldg_dispatch_admit
   // verilator lint_on UNUSEDSIGNAL
   assign admit_empty = 32'(credit_cnt_q) == CFG.reorder_depth && !pre_valid_q && !meta_valid_o;
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !((commit || pre_fire) && abort_i.active))
-  else $error("ldg_dispatch_admit: RE or preprocessing allocated during an abort");
+  // Nothing is handed on during an abort: no fill or close request enters the fill queue, no
+  // RE reaches the reorder metadata, and the credit count only takes back returned credits
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_i.active |-> !fillq_push_o && !fillq_close_o)
+  else $error("ldg_dispatch_admit: fill or close request queued during an abort");
+
+  // Sequence number of the last cycle, and its credit count with the credits returned in it
+  logic abort_seen_q;
+  logic [SEQ_W-1:0] seq_seen_q;
+  logic [CreditW:0] credit_expected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_seen_q      <= 1'b0;
+      seq_seen_q        <= '0;
+      credit_expected_q <= '0;
+    end else begin
+      abort_seen_q      <= abort_i.active;
+      seq_seen_q        <= next_seq_q;
+      credit_expected_q <= (CreditW + 1)'(credit_cnt_q) + (CreditW + 1)'(credit_i);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_seen_q |-> !meta_valid_o && next_seq_q == seq_seen_q &&
+      (CreditW + 1)'(credit_cnt_q) == credit_expected_q)
+  else $error("ldg_dispatch_admit: RE admitted during an abort");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> credit_cnt_q != '0)
   else $error("ldg_dispatch_admit: RE accepted without a reorder credit");

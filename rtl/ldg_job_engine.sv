@@ -653,14 +653,39 @@ module ldg_job_engine #(
       fetch_accept |-> slot_state_q[load_slot_q] == SLOT_EMPTY)
   else $error("ldg_job_engine: job loaded into a busy slot");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) error_pending_q |-> !fetch_req_valid)
-  else $error("ldg_job_engine: fetch while an error record is pending");
+  // Descriptor reads as the AXI4 port takes them. A rejected descriptor's record is written in
+  // its place in descriptor order, so no other descriptor may be read between the rejected
+  // one and its record, even if software restarts the ring meanwhile.
+  logic [AXI_ADDR_W-1:0] last_read_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_read_addr_q <= '0;
+    end else if (axi_req_o.ar_valid && axi_rsp_i.ar_ready) begin
+      last_read_addr_q <= axi_req_o.ar.addr;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_start && record.status inside {STATUS_MALFORMED, STATUS_AXI_ERROR} |->
+      last_read_addr_q == desc_base + {42'd0, record.index, 6'd0})
+  else $error("ldg_job_engine: descriptor read between a rejected descriptor and its record");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(cancel_valid_o && uncancel_valid_o && cancel_tag_o == uncancel_tag_o))
   else $error("ldg_job_engine: one tag cancelled and uncancelled in the same cycle");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) record_start |-> !cpl_full)
+  // Ring entry of each record write, from its address at the AXI4 port. The entry after it must
+  // not be the one software reads next, or the ring would be full.
+  logic [15:0] write_entry;
+  logic [15:0] write_entry_next;
+
+  assign write_entry = 16'((axi_req_o.aw.addr - cpl_base) >> 7);
+  assign write_entry_next = (17'(write_entry) + 17'd1 >= 17'(cpl_size)) ? 16'd0 :
+      write_entry + 16'd1;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.aw_valid && axi_rsp_i.aw_ready |-> write_entry_next != cpl_cons)
   else $error("ldg_job_engine: record written into a full completion ring");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_set[IRQ_ABORT_DONE] |-> abort_idle_i)
@@ -680,8 +705,33 @@ module ldg_job_engine #(
   ))
   else $error("ldg_job_engine: aborted slots changed during an abort");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_o.active |-> !fetch_accept)
-  else $error("ldg_job_engine: descriptor accepted during an abort");
+  // Abort as software sees it, from the cycle after an ABORT write outside an abort up to and
+  // including the cycle of ABORT_DONE. No job is loaded inside it. A write in the cycle of
+  // ABORT_DONE is ignored.
+  logic abort_write;
+  logic abort_window_q;
+
+  assign abort_write = apb_req_i.psel && apb_req_i.penable && apb_req_i.pwrite &&
+      apb_rsp_o.pready && apb_req_i.paddr == REG_CTRL && apb_req_i.pstrb[0] &&
+      apb_req_i.pwdata[CTRL_ABORT];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_window_q <= 1'b0;
+    end else if (irq_set[IRQ_ABORT_DONE]) begin
+      abort_window_q <= 1'b0;
+    end else if (abort_write) begin
+      abort_window_q <= 1'b1;
+    end
+  end
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : gen_abort_load_assertions
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        abort_window_q |-> !(job_o[slot].valid && !$past(
+        job_o[slot].valid
+    )))
+    else $error("ldg_job_engine: job loaded into slot %0d during an abort", slot);
+  end
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : gen_abort_assertions
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -206,6 +206,9 @@ module tb_ldg_dispatch;
   bit wait_for_ready;
   bit abort_armed;
   int abort_min_busy;
+  // The abort comes in the cycle in which the admission stage would take the offered RE, and
+  // the stand-in ingress withdraws that RE only a cycle later
+  bit abort_at_admission;
 
   // ---------------------------------------------------------------------------
   // Model state
@@ -1216,7 +1219,7 @@ module tb_ldg_dispatch;
     admit_order = kept;
 
     // The ingress and the channel writer move on to the next job
-    if (re_valid && abort.slots[re.slot]) begin
+    if (re_valid && abort.slots[re.slot] && !abort_at_admission) begin
       re_valid   = 1'b0;
       pending_id = -1;
     end
@@ -1235,9 +1238,13 @@ module tb_ldg_dispatch;
     $display(
         "%s: abort at cycle %0d: %0d contexts busy, %0d REs queued, %0d bundles before preprocessing, %0d quarters in use, %0d REs admitted",
         Name, cycle, busy, queued, pending, visits, dropped);
-    check(busy == NumLanes * NumCtx, "abort case: not every context was busy");
-    check(queued != 0 && pending != 0 && visits != 0,
-          "abort case: no queued RE, pending preprocessing or open visit");
+    if (abort_at_admission) begin
+      check(re_valid && abort.slots[re.slot], "abort case: no RE offered at the abort");
+    end else begin
+      check(busy == NumLanes * NumCtx, "abort case: not every context was busy");
+      check(queued != 0 && pending != 0 && visits != 0,
+            "abort case: no queued RE, pending preprocessing or open visit");
+    end
   endtask
 
   task automatic abort_end();
@@ -1271,8 +1278,10 @@ module tb_ldg_dispatch;
   task automatic abort_control();
     case (abort_stage)
       0: begin
-        if (abort_armed && busy_contexts() >= abort_min_busy && queued_res() != 0 &&
-            pre_pending() != 0) begin
+        if (abort_armed && abort_at_admission) begin
+          if (re_sent >= 100 && re_valid && dut.u_admit.plan_ready_q) abort_begin();
+        end else if (abort_armed && busy_contexts() >= abort_min_busy && queued_res() != 0 &&
+                     pre_pending() != 0) begin
           abort_begin();
         end
       end
@@ -1280,6 +1289,10 @@ module tb_ldg_dispatch;
         if (cycle == abort_cycle + 1) begin
           check(!idle_seen && !dispatch_idle_seen, "idle in the first cycle of the abort");
           dispatch_idle_cycle = -1;
+          if (abort_at_admission && re_valid) begin
+            re_valid   = 1'b0;
+            pending_id = -1;
+          end
         end else if (dispatch_idle_seen && dispatch_idle_cycle < 0) begin
           dispatch_idle_cycle = cycle;
           check(cycle - abort_cycle <= DispatchDrainLimit, $sformatf(
@@ -1493,6 +1506,31 @@ module tb_ldg_dispatch;
     check(abort_stage == 3, "abort case: the abort never ran");
   endtask
 
+  // The abort's first cycle is the cycle in which the admission stage would take the offered
+  // RE. The RE must not be admitted, and the jobs behind the aborted ones run exactly.
+  task automatic run_abort_at_admission();
+    rng_state = AbortSeed + 1;
+    job_list.delete();
+    for (int j = 0; j < 6; j++) begin
+      job_desc_t job;
+      job.mode = pick(0, 2);
+      job.layers = pick(1, 16);
+      job.iterations = pick(1, 3);
+      job.bundle_size = pick(1, 12);
+      job.bundle_count = pick(1, CFG.num_bundles / 4);
+      job.symbols = pick(1, 3);
+      job.first_bundle = pick(0, CFG.num_bundles - job.bundle_count);
+      job_list.push_back(job);
+    end
+    mixed_settings();
+    apply_reset();
+    abort_armed = 1'b1;
+    abort_at_admission = 1'b1;
+    run_phase("abort as an RE is admitted", 0);
+    check(abort_stage == 3, "abort case: the abort never ran");
+    abort_at_admission = 1'b0;
+  endtask
+
   initial begin
     cycle  = 0;
     passed = 0;
@@ -1502,9 +1540,12 @@ module tb_ldg_dispatch;
     clear_models();
 
     abort_armed = 1'b0;
+    abort_at_admission = 1'b0;
     run_mixed();
     run_reset_in_traffic();
     run_abort_case();
+    abort_armed = 1'b0;
+    run_abort_at_admission();
     abort_armed = 1'b0;
 `ifdef TB_SMALL
     run_throughput(12, 8, 4, 1'b0);
