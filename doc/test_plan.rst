@@ -301,6 +301,56 @@ after the failed record write, so it does not reach the fetch rule. Its
 model is not changed, because a discarded and refetched descriptor gives
 the same job and record.
 
+Interrupts, error records and the cycle count
+---------------------------------------------
+
+The top-level testbench logs the handshake of every record write response,
+and checks every read of IRQ_STATUS against that log in every case. JOB_DONE
+must be set once a response that came after the bit's last W1C clear is six
+cycles old (the four cycles of the interface specification and two for the
+APB access), and it must not be set when no response has come since that
+clear. When ERROR is read for a record (a rejected descriptor or a record
+write with an error response), the same read must show JOB_DONE.
+
+The cycles field of every record with status 0 is compared with the
+testbench's own count at the ports. The model replays the ingress rules and
+gives each input beat to the job that takes it, or marks it dropped, so a
+dropped start-of-job beat never starts a job's count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - case
+     - stimulus
+     - checked
+   * - ``desc_rejected_irq``
+     - job 0, a descriptor with K = 0 whose beats are sent, then job 2
+     - after the error record, IRQ_STATUS shows JOB_DONE and ERROR,
+       ERROR_INFO holds ``ERR_ITERATIONS`` and index 1, STATUS.HALTED is set
+       and DESC_CONS is 1. After the W1C write IRQ_STATUS shows neither bit,
+       JOBS_DONE and CPL_PROD count both records and HALTED stays set.
+       After DESC_CONS = 2 and RESTART, HALTED and ERROR are clear and job 2
+       matches the model
+   * - ``axi_read_error_irq``
+     - the same jobs, with an error response on the read of descriptor 1
+     - as above, with status 2 and ``ERR_AXI_READ``
+   * - ``tag_stray_later_job``
+     - three uplink jobs, job 1 with 16 symbols, and received vectors
+       offered in about 30% of the cycles. Ahead of job 0's channel, a
+       start-of-job channel beat with job 2's tag
+     - the beat is dropped into job 0's tag_errors, job 2's first beat is a
+       channel beat taken later and ahead of its received vectors, and job
+       2's cycles count from that beat
+   * - ``tag_stray_later_job_rx``
+     - as above with the dropped beat on the received-vector stream, and
+       the streams held for 300 cycles so that both descriptors are
+       accepted first
+     - as above, with job 2's first beat on the channel stream
+
+The four cases are in the ``ci`` group and pass on the current RTL, as does
+every other case of the group with the checks above.
+
 Reduced build
 -------------
 
