@@ -154,6 +154,7 @@ module tb_ldg_reorder;
   int valid_gap_percent;
   int max_delay;
   bit pair_mode;
+  bit one_lane;
   int pair_stalls;
   int double_write_cycles;
   longint first_release;
@@ -224,7 +225,9 @@ module tb_ldg_reorder;
   task automatic finish();
     for (int i = pending.size() - 1; i >= 0; i--) begin
       if (pending[i].due <= cycle) begin
-        lane_queue[pick(0, NumLanes-1)].push_back(pending[i]);
+        int lane;
+        lane = pick(0, NumLanes - 1);
+        lane_queue[one_lane ? 0 : lane].push_back(pending[i]);
         pending.delete(i);
       end
     end
@@ -488,6 +491,7 @@ module tb_ldg_reorder;
     out_full_cycles = 0;
     next_tag = 0;
     pair_mode = 1'b0;
+    one_lane = 1'b0;
     rst_n = 1'b0;
     clear_models();
 
@@ -568,6 +572,17 @@ module tb_ldg_reorder;
     $display("%s: same-bank pairs: %0d pairs offered while the release was stalled", Name,
              pair_stalls);
     pair_mode = 1'b0;
+
+    // Every result from lane 0, so that each bank's pointer stands past it when its next
+    // result comes and the search has to wrap round to it
+    admit_percent = 100;
+    rel_stall_percent = 20;
+    valid_gap_percent = 0;
+    max_delay = 20;
+    one_lane = 1'b1;
+    apply_reset();
+    run("one lane", RandomCount / 8, 0);
+    one_lane = 1'b0;
 
     // Aborts that meet reads in flight and a full output buffer
     run_flight_abort("abort with reads in flight", 1'b0);
