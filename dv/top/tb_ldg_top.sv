@@ -432,7 +432,7 @@ module tb_ldg_top;
   endfunction
 
   // A job is complete when its last output beat was accepted no later than the abort's edge
-  function automatic bit job_aborted(int j);
+  function automatic bit stopped_by_abort(int j);
     return abort_edge >= 0 && model.is_accepted(j) &&
         !(final_out_cycle[j] >= 0 && final_out_cycle[j] <= abort_edge);
   endfunction
@@ -766,7 +766,7 @@ module tb_ldg_top;
     end
 
     record_cycle[j] = cycle;
-    if (job_aborted(j)) begin
+    if (stopped_by_abort(j)) begin
       aborted_records.push_back(seen);
       aborted_record_jobs.push_back(j);
       return;
@@ -1484,7 +1484,7 @@ module tb_ldg_top;
     end
     check_aborted_records();
     for (int j = 0; j < knob("complete_before_abort", 0) && j < model.jobs.size(); j++) begin
-      if (job_aborted(j)) begin
+      if (stopped_by_abort(j)) begin
         fail($sformatf(
              "job %0d was still running at the abort, the case needs it complete",
              model.jobs[j].index
@@ -1504,7 +1504,7 @@ module tb_ldg_top;
       end
     end
     for (int tag = 0; tag < 256; tag++) cancelled_carry[tag] = model.cancelled[tag];
-    foreach (model.jobs[j]) if (job_aborted(j)) cancelled_carry[model.jobs[j].job.tag] = 1'b1;
+    foreach (model.jobs[j]) if (stopped_by_abort(j)) cancelled_carry[model.jobs[j].job.tag] = 1'b1;
 
     // Registers, and with the case's knob the next jobs in the first cycle after ABORT_DONE
     now = knob("abort_first_cycle", 0) != 0 && next != null && next.kind == "abort";
