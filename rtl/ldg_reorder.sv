@@ -528,6 +528,11 @@ module ldg_reorder
     else $error("ldg_reorder: bank %0d grant copies differ", b);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
+        gen_bank[b].found |-> 32'(gen_bank[b].winner) < NumLanes &&
+        bank_req[b][gen_bank[b].winner])
+    else $error("ldg_reorder: bank %0d round robin chose a lane that does not request it", b);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         bank_we[b] |-> grant_seq_q[b][0] == 1'(b))
     else $error("ldg_reorder: bank %0d written with the other bank's sequence number", b);
 
