@@ -895,6 +895,26 @@ module tb_ldg_chan_buf;
     start_abort(2'b01);
     end_abort(2'b01);
 
+    // Abort in the cycle in which the ready event of the slot's bundle is on the port. The
+    // event is withdrawn, and the bundle is freed with the slot. The abort's first cycle is
+    // over before end_abort looks at abort_idle, which it would otherwise read from before the
+    // abort.
+    job[0] = make_job(4, ANT_32);
+    wait_cycles(2);
+    contents = ref_model.make_bundle(4, 32, 4100, 8'sd1, 1'b0);
+    write_bundle(3, 0, contents);
+    wait_written(3, 0, 500);
+    write_table(0, 3, 0, 0);
+    wait_table_taken(0);
+    repeat (2) @(negedge clk);
+    check(ready_valid && ready_event.bundle == BUNDLE_W'(3),
+          "ready event of bundle 3 not on the port two cycles after its table was taken");
+    start_abort(2'b01);
+    @(negedge clk);
+    check(!abort_idle, "buffer idle in the cycle after the abort that withdrew a ready event");
+    end_abort(2'b01);
+    check(ready_seen.size() == 0, "ready event taken in the first cycle of the abort");
+
     // The next job writes and reads both bundles
     contents = ref_model.make_bundle(3, 64, 3000, -8'sd2, 1'b1);
     make_ready(5, 1, contents, 0, 0);
