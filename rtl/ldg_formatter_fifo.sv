@@ -36,6 +36,7 @@ module ldg_formatter_fifo #(
       .DEPTH(DEPTH)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .rd_en_i  (read),
       .rd_addr_i(read_addr_q),
       .rd_data_o(read_data),

@@ -268,6 +268,7 @@ module ldg_lane
         .DEPTH(STORE_COLS)
     ) u_column_store (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .rd_en_i  (tag[0].kind inside {PASS_PRE, PASS_ITER}),
         .rd_addr_i(column_address(tag[0].quarter, tag[0].layer)),
         .rd_data_o(column_read_bits[SliceLsb+:SliceW]),
@@ -413,6 +414,7 @@ module ldg_lane
       .DEPTH(NUM_CTX)
   ) u_symbol_store (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .rd_en_i  (tag[StageSymbol].kind == PASS_ITER),
       .rd_addr_i(tag[StageSymbol].ctx),
       .rd_data_o(symbols),
@@ -448,6 +450,7 @@ module ldg_lane
       .DEPTH(NUM_CTX)
   ) u_z_store (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .rd_en_i  (tag[StageZRead].kind inside {PASS_ITER, PASS_EMIT}),
       .rd_addr_i(tag[StageZRead].ctx),
       .rd_data_o(z_row),

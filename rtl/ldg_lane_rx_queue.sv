@@ -42,6 +42,7 @@ module ldg_lane_rx_queue
       .DEPTH(Depth)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .rd_en_i  (pop_i),
       .rd_addr_i(read_ptr),
       .rd_data_o(head_o),

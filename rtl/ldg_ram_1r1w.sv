@@ -13,10 +13,9 @@ module ldg_ram_1r1w #(
     localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
-    // Read only at READ_LATENCY = 2. The default keeps the single-cycle instances, which have no
-    // reset to give, building without it.
+    // Read only at READ_LATENCY = 2
     // verilator lint_off UNUSEDSIGNAL
-    input  logic              rst_ni       = 1'b1,
+    input  logic              rst_ni,
     // verilator lint_on UNUSEDSIGNAL
     input  logic              rd_en_i,
     input  logic [ADDR_W-1:0] rd_addr_i,

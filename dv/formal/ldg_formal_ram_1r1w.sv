@@ -8,7 +8,7 @@ module ldg_ram_1r1w #(
     localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
-    input  logic              rst_ni       = 1'b1,
+    input  logic              rst_ni,
     input  logic              rd_en_i,
     input  logic [ADDR_W-1:0] rd_addr_i,
     output logic [ WIDTH-1:0] rd_data_o,
