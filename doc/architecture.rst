@@ -104,7 +104,11 @@ are flip-flops. Larger ones are tiled in width and depth from the ASAP7
 platform's macros: ``ldg_ram_1p`` from fakeram7_256x256 (fakeram7_64x256 up
 to 64 words) and ``ldg_ram_1r1w`` from fakeregfile_32x46, 64x64 or 128x64,
 whichever fits the depth. A register remembers which row of macros was read
-and steers the read data. The same tiling is simulated, with models of the
+and steers the read data. Both wrappers can also register every request once
+more beside its macros (``READ_LATENCY`` 2, one copy of the request per group
+of four macros), which the channel buffer and the reorder buffer use. The
+enables of that stage are reset, so a write caught in it by a reset is
+dropped. The same tiling is simulated, with models of the
 macros in ``rtl/macros/`` (simulation only), and a width and depth with no
 mapping stops elaboration. A read and a write of one word always land in
 one macro, which reads before it writes, so the old-word rule holds. The
@@ -1251,8 +1255,8 @@ cycle the RE's last beat is accepted to the cycle its LLR beat is valid.
        the lane's input register and stages 0 to 12 of the last pass)
      - 382
      - loop length
-   * - reorder grant, write, read and output buffer
-     - 4
+   * - reorder grant, write, two-cycle read and output buffer
+     - 5
      - ``ldg_reorder``
    * - router issue register
      - 1
@@ -1264,10 +1268,10 @@ cycle the RE's last beat is accepted to the cycle its LLR beat is valid.
      - 6
      - ``ldg_formatter``
    * - total
-     - 562
+     - 563
      - target 640
 
-The remaining 78 cycles cover waiting for earlier sequence numbers, bank
+The remaining 77 cycles cover waiting for earlier sequence numbers, bank
 conflicts at the reorder buffer's two write ports (eight lanes can finish
 in the same cycle and take four cycles to write) and a final pass that
 finds no credit. ``make perf`` measures the latency at this point.
@@ -1284,7 +1288,7 @@ Storage
      - kind
    * - column store, per lane
      - 32 x 2,048 bits
-     - ``ldg_ram_1r1w``, 45 fakeregfile_32x46
+     - 15 ``ldg_ram_1r1w`` slices, 45 fakeregfile_32x46 in all
    * - column carried with the pass, per lane
      - 11 x 2,048 bits
      - registers
@@ -1322,6 +1326,9 @@ Storage
    * - reorder buffer
      - 2 x 128 x 2,585 bits
      - ``ldg_ram_1r1w``, 82 fakeregfile_128x64
+   * - reorder request stage and output buffer
+     - request copies per group of four macros, 3 x 2,585 bits
+     - registers
    * - formatter queues
      - 32 LLR entries and 16 precoded entries
      - ``ldg_ram_1r1w``, 46 fakeregfile_32x46

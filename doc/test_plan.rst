@@ -446,7 +446,7 @@ of ``dv/formal``.
      - a context issues its final pass within 16 x (passes - 1) cycles of
        its first, a result FIFO head is taken within 2 cycles, a result is
        written into the reorder buffer within 20 cycles of its emitting
-       pass, and the oldest RE is released within 6 cycles of its result
+       pass, and the oldest RE is released within 7 cycles of its result
        being written, with release stalls of at most 4 cycles
      - unbounded (induction)
    * - ``order:abort``
