@@ -180,6 +180,35 @@ def clean_environment():
             if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
 
 
+def kill_session(session):
+    """Kill every process of a run's session, the simulation under timeout included.
+
+    GNU timeout moves itself and the simulation into a process group of their own, so killing
+    make's group alone leaves the simulation running and writing into the copy.
+    """
+    for _ in range(10):
+        members = []
+        for entry in Path("/proc").iterdir():
+            if not entry.name.isdigit():
+                continue
+            try:
+                stat = (entry / "stat").read_text()
+            except OSError:
+                continue
+            # The fields after the command name, which is in parentheses: state, ppid, pgrp, session
+            fields = stat[stat.rindex(")") + 2:].split()
+            if fields[0] != "Z" and int(fields[3]) == session:
+                members.append(int(entry.name))
+        if not members:
+            return
+        for pid in members:
+            try:
+                os.kill(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        time.sleep(0.2)
+
+
 def run_test(copy, test, limit, log_name="run.log", first_failure=False):
     """Run one make target in a copy: returns (status, seconds).
 
@@ -211,7 +240,7 @@ def run_test(copy, test, limit, log_name="run.log", first_failure=False):
                             stopped = True
                             break
             if code is None:
-                os.killpg(process.pid, signal.SIGKILL)
+                kill_session(process.pid)
                 process.wait()
         finally:
             RUNNING.discard(process.pid)
@@ -268,12 +297,9 @@ def run_mutant(root, out_dir, row, case, limit, builds, keep):
 
 
 def stop_running():
-    # Stop the make process groups that this script started
+    # Stop the sessions that this script started
     for pid in list(RUNNING):
-        try:
-            os.killpg(pid, signal.SIGKILL)
-        except ProcessLookupError:
-            pass
+        kill_session(pid)
 
 
 def main():
