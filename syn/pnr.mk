@@ -7,9 +7,9 @@ PNR_STDCELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) 
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 # Lane parts routed by make pnr-lane, each ldg_lane_<part> as a block of its own, and those
-# checked out of reset by make pnr-gates
+# checked out of reset by make pnr-gates. The residual update has no control output to check.
 PNR_LANE_PARTS ?= update tags rx_queue dot resid post result
-GATES_LANE_PARTS ?= update rx_queue dot result
+GATES_LANE_PARTS ?= update rx_queue dot post result
 
 # A unit is chan_buf or a lane part
 pnr_nick = $(if $(filter chan_buf,$(1)),ldg_chan_buf_32,ldg_lane_$(1)_$(PNR_ANTENNAS))
@@ -75,6 +75,8 @@ LANE_IDLE_rx_queue := push_i=0 pop_i=0
 LANE_CONTROL_rx_queue := empty_o
 LANE_IDLE_dot := valid_i=0 kind_i=0
 LANE_CONTROL_dot := valid_o
+LANE_IDLE_post := kind_i=0 last_i=0
+LANE_CONTROL_post := isqrt_valid_o entry_valid_o done_o busy_o
 LANE_IDLE_result := abort_slots_i=0 start_kind_i=0 start_emit_i=0 kind_i=0 emit_i=0 isqrt_valid_i=0 \
   result_ready_i=0
 LANE_CONTROL_result := empty_o drop_o result_valid_o
