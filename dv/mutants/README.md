@@ -50,7 +50,7 @@ scripts/mutants_draw.py --prune build/mutants/results.tsv
 
 A test that already fails unmutated would kill every mutant, so each test target must pass on the unmodified design first. When `make test` has run on the same sources, its results are taken as those clean runs. It leaves each target's exit code and seconds in `build/logs/`, and `build/logs/tree.digest` with the digest of the sources once every target has finished. Otherwise, and for the equivalence targets, which `make test` does not run, the script runs the target once on an unmodified copy. The wall-clock limit per mutant is three times the clean run, at least 120 s.
 
-The simulator builds dominate the run time (the channel buffer's testbench compiles for minutes and simulates for a second), so a copy starts from the builds of `make test`. The script copies the object folders that its targets use into the copy's `build/`, and `verilator_incremental.py` stands in for Verilator there. It verilates, puts back the old timestamps of the generated files that came out unchanged and lets make recompile the rest. A one-line fault usually changes one to three of the generated files. When the Verilator command or a generated makefile has changed, everything is rebuilt. The copies therefore build with the same flags as `make test`, coverage counting included, and with the same `BUILD_JOBS`, because Verilator groups the generated files into one compile per build job. On the loaded machine where this was measured, m001 took 14 s against 953 s for a clean `make test-chan-buf`, and the lane mutants 250 to 300 s against 584 s for `make test-lane`.
+The simulator builds dominate the run time (the channel buffer's testbench compiles for minutes and simulates for a second), so a copy starts from the builds of `make test`. The script copies the object folders that its targets use into the copy's `build/`, and `verilator_incremental.py` stands in for Verilator there. It verilates, puts back the old timestamps of the generated files that came out unchanged and lets make recompile the rest. A one-line fault usually changes one to three of the generated files. When the Verilator command or a generated makefile has changed, everything is rebuilt. The copies therefore build with the same flags as `make test`, coverage counting included, and with the same `BUILD_JOBS`, because Verilator groups the generated files into one compile per build job. On the loaded machine where this was measured, a channel-buffer mutant took 14 s against 953 s for a clean `make test-chan-buf`, and the lane mutants 250 to 300 s against 584 s for `make test-lane`.
 
 `kill_cases.tsv` names, for a mutant whose test has several parts, the part that fails first with the fault in place: one build of a unit test (`mutant-case-chan-buf-small`, for example) or one lane test (`mutant-case-lane-<test>`). These targets are in `tb.mk`. The case runs first, and a mutant that survives it is run against its whole test before it is called a survivor. Every run stops at the first failed check that the testbench prints (`<unit>: cycle <n>: ...`), because the testbench fails at its end once a check has failed. The whole tests still run on the unmutated design in `make test`.
 
@@ -93,8 +93,8 @@ A survivor gets a new or stronger test, or a proof with eqy or mcy that the faul
 `scripts/mutants_equiv.py` proves one mutant with eqy. The gold design is the mutant's module (the file's stem) elaborated by `read_slang` from the design file list `rtl/ldg.f` at its default configuration, with assertions left out (`SYNTHESIS` defined). The gate design is the same with the one line changed. The RAM wrappers are kept as black boxes, so their port signals are compared instead of the arrays behind them. The script passes only when eqy reports PASS, and it stops eqy after ten minutes.
 
 ```
-scripts/mutants_equiv.py m006                          # work folder build/mutants-equiv/m006
-scripts/mutants_equiv.py m006 --out build/equiv --timeout 900
+scripts/mutants_equiv.py m034                          # work folder build/mutants-equiv/m034
+scripts/mutants_equiv.py m034 --out build/equiv --timeout 900
 ```
 
 A proven mutant gets a row in `equivalent.tsv` with its id, the method and the command that proved it. The run script then reports that mutant as `equivalent` when it survives. A proof holds for the RTL it was run on, so it is run again whenever the module or anything it instantiates changes, and the row is dropped if it no longer passes.
@@ -103,19 +103,25 @@ A module whose hierarchy is too large for eqy can be proven on its own with `dv/
 
 A unit's share of the table joins CI (its `ci` column becomes `yes`) in the same change in which its own tests first pass.
 
-## Loop bounds one past the end
+## Loop bound one past the end
 
-Two rows move the bound of a `for` loop over a fixed-size vector one step past its end: m012 in `ldg_job_engine` (the loop over the three input streams that matches start-of-job beats to loaded jobs) and m018 in `ldg_ingress` (the loop over the two job slots that clears the done bits of empty slots). The language standard makes both equivalent to the original. A read of a vector element past its end returns X (0 for a 2-state type), a write past the end is ignored, and an `if` whose condition is X or 0 runs no branch (IEEE 1800-2017, clauses 7.4.6, 11.5.1 and 12.4).
+m018 moves the bound of a `for` loop over a fixed-size vector one step past its end, in `ldg_ingress` (the loop over the two job slots that clears the done bits of empty slots). The language standard makes it equivalent to the original. A read of a vector element past its end returns X (0 for a 2-state type), a write past the end is ignored, and an `if` whose condition is X or 0 runs no branch (IEEE 1800-2017, clauses 7.4.6, 11.5.1 and 12.4). In the extra step `s = 2` the condition `!job_i[2].valid && !abort_i.slots[2]` is X, so no branch runs, and the writes `re_done_q[2]` and `chan_done_q[2]` would be ignored in any case.
 
-* m012, extra step `stream = 3`: both conditions are `sof_valid_i[3] && ...`, so they are X or 0 and neither branch runs. The branches would write `claimed[3]`, which is ignored, and `slot_hit[slot]`, which is never reached.
-* m018, extra step `s = 2`: the condition `!job_i[2].valid && !abort_i.slots[2]` is X, so no branch runs, and the writes `re_done_q[2]` and `chan_done_q[2]` would be ignored in any case.
-
-So no test can kill them by behavior that the standard defines. The unit tests used to, only because Verilator reads a fixed random value past the vector and, in m018, writes bit 0 in place of bit 2. Both are proven equivalent instead with `dv/mutants/equiv_scoped.py` (eqy on the whole hierarchy did not finish in 840 s on `ldg_job_engine`). The proof's SAT model takes each X constant that the frontend produces for the reads past the end as 0. In m012 that gives the standard's outcome directly, because every such X reaches only an `if` condition through `&&` and `==`. In m018 it runs the branch, whose only writes are the dropped ones past the end, so nothing changes either. A planted fault that does change the loop (the job engine's loop stopping one stream early) fails the same proof.
+So no test can kill it by behavior that the standard defines. The unit test used to, only because Verilator reads a fixed random value past the vector and writes bit 0 in place of bit 2. It is proven equivalent instead with `dv/mutants/equiv_scoped.py`. The proof's SAT model takes each X constant that the frontend produces for the reads past the end as 0, so it runs the branch, whose only writes are the dropped ones past the end, and nothing changes either. The same proof fails, with two cells unproven, for a loop that stops one slot early.
 
 | mutant | module | `$equiv` cells proven | time |
 | --- | --- | --- | --- |
-| m012 | `ldg_job_engine`, 3 submodule instances cut out | 9,157 | 169 s |
-| m018 | `ldg_ingress`, 4 submodule instances cut out | 18,457 | 46 s |
+| m018 | `ldg_ingress`, 4 submodule instances cut out | 18,472 | 17 s |
 
-m024 left the table when its line in `ldg_lane_resid` was rewritten for the shared complex
-multiplier, and m033 was drawn in its place.
+## Rows that left the table
+
+| id | reason | replaced by |
+| --- | --- | --- |
+| m024 | Its line in `ldg_lane_resid` was rewritten for the shared complex multiplier | m033 |
+| m001 | The channel buffer's `if (!read_q.table_row)` became per-group selects on registered copies of the row kind, so the `if` is gone | m034 to m037 |
+| m006 | The LLR formatter's one `joined` assignment became one per 128-bit slice, and its waiver went with it | m034 to m037 |
+| m012 | The job engine's loop that matched start-of-job beats to loaded jobs is gone, since a job's cycles now count from the first beat that the ingress takes, and its proof went with it | m034 to m037 |
+| m013 | The job engine's `started_q` is gone for the same reason | m034 to m037 |
+| m034 | Drawn on the demapper layer's LLR pack, its index past the end of `x_q` does not build | m038 |
+
+A row also follows its line when the line keeps its statement and its faulty token and only another name in it changes. m003 and m031 did so when the demapper's reciprocal RE count became one register copy per four layers.
