@@ -19,6 +19,12 @@ RESULT_COLUMNS = ["id", "unit", "test", "class", "operator", "status", "seconds"
 ACCEPTED = ("killed", "waived", "equivalent")
 MAX_WAIVERS = 2
 SKIPPED_ENTRIES = {"build", ".git"}
+
+
+def skipped(name):
+    return name in SKIPPED_ENTRIES or name.startswith("build-")
+
+
 SIM_STARTED = re.compile(r"^(run \S+|FAIL)$", re.M)
 SIM_TIMED_OUT = re.compile(r"Error 124\b")
 # The first failed check of a unit testbench. Every testbench counts it and fails at its end.
@@ -99,7 +105,7 @@ def read_cases(path, table_ids):
 
 def source_files(root):
     for entry in sorted(root.iterdir()):
-        if entry.name in SKIPPED_ENTRIES:
+        if skipped(entry.name):
             continue
         if entry.is_dir() and not entry.is_symlink():
             for path in sorted(entry.rglob("*")):
@@ -123,7 +129,7 @@ def make_copy(root, target):
         shutil.rmtree(target)
     target.mkdir(parents=True)
     for entry in root.iterdir():
-        if entry.name in SKIPPED_ENTRIES:
+        if skipped(entry.name):
             continue
         if entry.is_dir():
             shutil.copytree(entry, target / entry.name, symlinks=True)
