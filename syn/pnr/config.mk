@@ -44,6 +44,13 @@ endif
 # density of 0.55 the placer still packed its cells into about a third of the core, and the router
 # left 2,172 violations after its first pass. A density of 0.33 spreads them over about 60% of the
 # core, which keeps the die (and the router's memory) at the size that the ports need.
+# The result path carries whole result payloads in and out (7,434 ports), which is independent
+# of the antenna count. At 40% its die had room for 4,496 pin positions, so the core is sized
+# for the ports, and the density is lowered to spread the cells over it as for the dot product.
+ifeq ($(PNR_LANE_TOP),ldg_lane_result)
+export CORE_UTILIZATION = 10
+export PLACE_DENSITY = 0.30
+endif
 ifeq ($(PNR_LANE_TOP),ldg_lane_dot)
 export CORE_UTILIZATION = 20
 export PLACE_DENSITY = 0.33
