@@ -60,12 +60,19 @@ module tb_ldg_lane;
   localparam int ChanFullScale = 3;
   localparam int ChanHeadroom = 4;
   localparam int ChanCut = 5;
+  localparam int ChanClamp = 6;
 
   // Residual headroom case, in 64-QAM levels: one Q4.11 unit of z is one level
   localparam int HeadroomEh = -2;
   localparam int HeadroomEref = -3;
   localparam int HeadroomLevel = 7;
   localparam real HeadroomTolerance = 0.05;
+
+  // Operand clamp case: weak columns of 0.7 per component, full-scale last column and symbols
+  localparam real ClampWeakScale = 0.7;
+  localparam longint ClampFull = 8191;
+  localparam longint GradMax = (longint'(1) <<< (GRAD_W - 1)) - 1;
+  localparam longint GradMin = -(longint'(1) <<< (GRAD_W - 1));
 
   typedef struct {
     mode_e mode;
@@ -214,6 +221,9 @@ module tb_ldg_lane;
   int re_job[MaxRes];
   column_t re_data[MaxRes];
   layer_vec_t re_tx[MaxRes];
+
+  // Downlink symbols shared by every RE of an operand clamp bundle
+  layer_vec_t bundle_symbols[MaxBundles];
 
   // Expected results by sequence number
   bit exp_valid[256];
@@ -420,7 +430,7 @@ module tb_ldg_lane;
     return rest == 0;
   endfunction
 
-  function automatic void make_channel(int b, job_spec_t spec);
+  function automatic void make_channel(int b, job_spec_t spec, job_t job_value);
     column_t raw[MAX_LAYERS];
     int ant;
     int active;
@@ -499,12 +509,59 @@ module tb_ldg_lane;
           end
         end
       end
+      ChanClamp: begin
+        bundle_eh[b] = 0;
+        for (int u = 0; u < spec.layers; u++) begin
+          for (int a = 0; a < active; a++) begin
+            if (u == spec.layers - 1) begin
+              raw[u][a] = make_cplx(ClampFull, ClampFull);
+            end else begin
+              raw[u][a] = make_cplx(
+                  clamp(
+                      longint'(rng.gauss() * ClampWeakScale * 2048.0), -ClampFull, ClampFull
+                  ),
+                  clamp(
+                      longint'(rng.gauss() * ClampWeakScale * 2048.0), -ClampFull, ClampFull)
+              );
+            end
+          end
+        end
+      end
       default: ;
     endcase
     m_max = bundle_max(raw, spec.layers, ant);
     bundle_n[b] = norm_shift(m_max);
     for (int u = 0; u < MAX_LAYERS; u++)
     bundle_cols[b][u] = normalize_column(raw[u], bundle_n[b], ant);
+    if (spec.channel == ChanClamp) aim_clamp_column(b, spec, job_value);
+  endfunction
+
+  // The last column keeps its norm and takes, per component, the full-scale sign opposite to t
+  // after the weak layers' first passes. Its first G_I is then -4 (|t_I| + |t_Q|) summed over the
+  // antennas and divided by B, far below the Q8.15 range, while its symbol's I part is +16.
+  function automatic void aim_clamp_column(int b, job_spec_t spec, job_t job_value);
+    layer_table_t entries;
+    int zero_count;
+    res_vec_t t;
+    layer_vec_t v;
+    int last;
+    last = spec.layers - 1;
+    bundle_symbols[b] = '0;
+    for (int u = 0; u < last; u++) begin
+      bundle_symbols[b][u] =
+          make_cplx(rng.chance(0.5) ? 32767 : -32768, rng.chance(0.5) ? 32767 : -32768);
+    end
+    bundle_symbols[b][last] = make_cplx(32767, 32767);
+    preprocess_bundle(bundle_cols[b], job_value, bundle_eh[b], bundle_n[b], entries, zero_count);
+    t = '0;
+    v = '0;
+    for (int u = 0; u < last; u++) begin
+      iteration_pass(bundle_cols[b][u], u, entries[u], job_value, bundle_symbols[b], t, v);
+    end
+    for (int a = 0; a < active_antennas(spec.antennas); a++) begin
+      bundle_cols[b][last][a] = make_cplx(res_re(t[a]) >= 0 ? -ClampFull : ClampFull,
+                                          res_im(t[a]) >= 0 ? -ClampFull : ClampFull);
+    end
   endfunction
 
   function automatic void make_re(int index, int b, job_spec_t spec, job_t job_value);
@@ -529,6 +586,7 @@ module tb_ldg_lane;
       re_tx[index][u] = make_cplx(qam_level(int'(job_value.modulation[u])),
                                   qam_level(int'(job_value.modulation[u])));
     end
+    if (spec.channel == ChanClamp) re_tx[index] = bundle_symbols[b];
     if (spec.mode == MODE_DOWNLINK) begin
       // Layer u's symbol is word u of the vector, so a reduced build gets layers 0..Antennas-1
       for (int u = Antennas; u < MAX_LAYERS; u++) re_tx[index][u] = '0;
@@ -631,7 +689,7 @@ module tb_ldg_lane;
       jobs[j].first_bundle = BUNDLE_W'(bundle_count);
       first_bundle = bundle_count;
       for (int i = 0; i < spec.bundles; i++) begin
-        make_channel(bundle_count, spec);
+        make_channel(bundle_count, spec, jobs[j]);
         bundle_job[bundle_count] = j;
         preprocess_bundle(bundle_cols[bundle_count], jobs[j], bundle_eh[bundle_count],
                           bundle_n[bundle_count], bundle_table[bundle_count],
@@ -846,6 +904,8 @@ module tb_ldg_lane;
         end
         if (shown == 0) fail($sformatf("seq %0d RE %0d: payload differs", seq, index));
       end
+
+      if (specs[re_job[index]].channel == ChanClamp) check_clamp_reached(index);
 
       // Invariant through the lane's t
       error = residual_error(bundle_cols[b], down_seen.t, '0, exp_v[seq], job_value);
@@ -1064,6 +1124,58 @@ module tb_ldg_lane;
     if (index == 0) begin
       $display("lane %s: first step leaves %0.2f on antenna %0d, z %s %s", test_name, peak,
                ant - 1, cplx_text(z[0]), cplx_text(z[1]));
+    end
+  endfunction
+
+  // Replays the model's passes of an operand clamp RE and checks that G drops below the Q8.15
+  // range before its saturation and that S' - G rises above it before the operand's saturation
+  function automatic void check_clamp_reached(int index);
+    job_t job_value;
+    int b;
+    layer_vec_t s;
+    res_vec_t t;
+    layer_vec_t v;
+    layer_entry_t entry;
+    longint tree[2];
+    longint symbol;
+    longint grad;
+    longint operand;
+    longint lowest_grad;
+    longint highest_operand;
+    job_value = jobs[re_job[index]];
+    b = re_bundle[index];
+    s = active_symbols(re_tx[index], job_value);
+    t = '0;
+    v = '0;
+    lowest_grad = 0;
+    highest_operand = 0;
+    for (int k = 0; k < job_iterations(job_value); k++) begin
+      for (int u = 0; u < job_layers(job_value); u++) begin
+        entry = bundle_table[b][u];
+        inner_product(bundle_cols[b][u], t, job_antennas(job_value), tree[0], tree[1]);
+        for (int c = 0; c < 2; c++) begin
+          grad = round_shift(tree[c], job_b(job_value) + 1);
+          symbol = (c == 0) ? re_of(s[u]) : im_of(s[u]);
+          operand = sat(round_shift(symbol, int'(entry.s_shift) - 4), GRAD_W) - sat(grad, GRAD_W);
+          if (grad < lowest_grad) lowest_grad = grad;
+          if (operand > highest_operand) highest_operand = operand;
+        end
+        iteration_pass(bundle_cols[b][u], u, entry, job_value, s, t, v);
+      end
+    end
+    checks++;
+    if (lowest_grad >= GradMin || highest_operand <= GradMax) begin
+      fail($sformatf(
+           "RE %0d: G reaches only %0.2f and S' - G only %0.2f, both must pass 256",
+           index,
+           real'(lowest_grad) / 32768.0,
+           real'(highest_operand) / 32768.0
+           ));
+    end
+    if (index == re_count - 1 || trace) begin
+      $display("lane %s: RE %0d, lowest G %0.2f, highest S' - G %0.2f, s_shift %0d", test_name,
+               index, real'(lowest_grad) / 32768.0, real'(highest_operand) / 32768.0,
+               entry.s_shift);
     end
   endfunction
 
@@ -1916,6 +2028,16 @@ module tb_ldg_lane;
         specs[1] = random_spec(MODE_DOWNLINK);
         job_count = 2;
       end
+      "downlink_clamp": begin
+        spec.mode = MODE_DOWNLINK;
+        spec.layers = 16;
+        spec.iterations = 3;
+        spec.antennas = ANT_64;
+        spec.bundles = 2;
+        spec.res_per_bundle = 4;
+        spec.channel = ChanClamp;
+        specs[0] = spec;
+      end
       "residual_headroom": begin
         spec.mode = MODE_BOX;
         spec.layers = 2;
@@ -2199,10 +2321,10 @@ module tb_ldg_lane;
         test_name, re_count, cycle - start, pre_passes, table_writes, emit_passes, most_busy);
   endtask
 
-  // The model check needs as many antennas as layers and never drives the lane, so a reduced
-  // build leaves it out
+  // The model check needs as many antennas as layers and never drives the lane, and the operand
+  // clamp needs t on all 64 antennas to push G past 256, so a reduced build leaves both out
   function automatic bit runs_here(string name);
-    return name != "model_sanity" || Antennas == int'(MAX_ANT);
+    return (name != "model_sanity" && name != "downlink_clamp") || Antennas == int'(MAX_ANT);
   endfunction
 
   function automatic longint unsigned watchdog_of();
@@ -2241,6 +2363,7 @@ module tb_ldg_lane;
       "box_zero_column",
       "box_recip_corners",
       "downlink",
+      "downlink_clamp",
       "mixed_modes",
       "refill_after_emit",
       "idle_fields",

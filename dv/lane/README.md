@@ -47,6 +47,7 @@ Coverage is collected from the full-size lane only.
 | random_a .. random_d | random jobs, backpressure and fill gaps on fixed seeds |
 | box, box_zero_column, box_recip_corners | uplink box mode |
 | downlink | downlink precoding with the norm pass |
+| downlink_clamp | downlink, 16 layers at B = 64, where G of a pass falls below -256 and S' - G rises above 256, so that both the lower saturation of G and the upper clamp of the operand D are used. The first 15 columns are weak Rayleigh-like columns (0.7 per component) and the last is full scale, and every symbol component is full scale (+-16, which is S' at s_shift 0). After the weak layers' first passes the model's t is known, and the last column takes, on each antenna, the full-scale sign opposite to t's I and Q parts, so its first G_I is -4 (abs(t_I) + abs(t_Q)) summed over the antennas and divided by B, while its symbol's I part is +16. The testbench replays the model's passes of every RE and fails unless G goes below -256 before its saturation and S' - G above 256 before the operand's. Its two bundles reach -299 and -351 without saturating t, so the residual invariant still holds. |
 | mixed_modes | MMSE, downlink and box jobs back to back |
 | refill_after_emit | a quarter refilled in the cycle after its last user's emit pass |
 | idle_fields | random field values on `PASS_NONE` commands, except first, which drops the rx queue head |
@@ -87,4 +88,5 @@ One test does not run at the reduced build:
 | test | reason |
 | --- | --- |
 | model_sanity | It checks the model alone against the sent symbols, with eight layers on 64 antennas. It never drives the lane, and four antennas cannot separate eight layers. |
+| downlink_clamp | G_I sums only four antennas and is divided by B (at least 16), so it passes 256 only if t is above 128 in both parts on every antenna, and at four antennas only layers 0..3 carry a symbol. We have found no such channel that keeps t out of saturation, and a saturated t breaks the residual invariant. |
 
