@@ -118,13 +118,13 @@ CI leaves the long runs to these targets, which are run by hand:
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | throughput, U = 8, K = 3, B = 64, MMSE, 12-subcarrier bundles, 14 symbols of 96 bundles, channel preloaded | >= 0.31 RE/cycle | 0.3266 RE/cycle | `make perf` |
-| the same over the middle of three slots streamed back to back, shared / disjoint bundle indices | >= 0.31 RE/cycle | 0.3281 / 0.3292 RE/cycle | `make perf` |
-| worst latency, last input beat to last LLR beat, preloaded / three slots shared / disjoint | <= 640 cycles | 542 / 552 / 552 cycles | `make perf` |
+| the same over the middle of three slots streamed back to back, shared / disjoint bundle indices | >= 0.31 RE/cycle | 0.3281 / 0.3294 RE/cycle | `make perf` |
+| worst latency, last input beat to last LLR beat, preloaded / three slots shared / disjoint | <= 640 cycles | 543 / 553 / 553 cycles | `make perf` |
 | uncoded BER gap to float64 coordinate descent at 10^-2, 64 x 8 Rayleigh, 16- and 64-QAM, MMSE and box, from the LLR signs that left the RTL | <= 0.2 dB | 0.00 dB in all four cases (10,080 REs per point) | `make accuracy` |
 | precoded vectors from the RTL against the float64 precoder, same iteration count | <= -40 dB per vector | -63.0 dB mean, -53.6 dB worst vector (10,080 vectors) | `make accuracy` |
 | line and branch coverage of `rtl/` over the unit and top-level tests | >= 90% each | 97.1% lines, 98.1% branches, 48 of 48 cover points | `make coverage` |
-| ordering and channel ownership at two lanes and four contexts | proved | both proved by induction (depths 2 and 8) with abort inactive. With the abort free, bounded to depth 37 (ordering) and 16 (ownership), and the drain to depths 32 and 22 | `make formal` |
-| progress of an admitted RE at two lanes and four contexts | proved within a bound | four stage bounds proved by induction (depth 2): last pass within 16 x (passes - 1) cycles of the first, result FIFO head taken within 2 cycles, result written within 20 cycles of its emitting pass, the oldest written RE released within 6 cycles. The end-to-end bound is not proved (see Known issues) | `make formal` |
+| ordering and channel ownership at two lanes and four contexts | proved | both proved by induction (depths 2 and 8) with abort inactive. With the abort free, bounded to depth 38 (ordering) and 16 (ownership), and the drain to depths 32 and 22 | `make formal` |
+| progress of an admitted RE at two lanes and four contexts | proved within a bound | four stage bounds proved by induction (depth 2): last pass within 16 x (passes - 1) cycles of the first, result FIFO head taken within 2 cycles, result written within 20 cycles of its emitting pass, the oldest written RE released within 7 cycles (one more than before the reorder buffer's request stage). The end-to-end bound is not proved (see Known issues) | `make formal` |
 | planted faults | 30, at most two waived | 26 killed, 2 proved equivalent (m012, m018), 2 waived | `make mutants` |
 | `make ci` wall time on a clean clone on two cores (`taskset -c 0,1`, job counts from `nproc`) | <= 60 min | 66 min through `.ci/run`, all six targets passed: `formal`, `lint` and `elab` 28 min, `test` 22 min, `mutants` and `coverage` 16 min. The other six cores ran a synthesis and a gate-level synthesis (load average 5 to 7 on eight cores) | `make ci` |
 | full design at the default configuration, worst setup slack before placement, slow corner | >= 0 ps at 3.0 ns | lane: +1,381.6 ps. Top level not timed on the current RTL. The last top-level run, before the register stages, gave -2,809.2 ps | `make synth` |
@@ -140,8 +140,10 @@ each output bit against the model.
 Throughput and worst latency against bundle size at the same point
 (`make perf`). The streamed figures are taken over the middle slot. Only
 the 12-subcarrier cases were run again on the current RTL (0.3266, 0.3281
-and 0.3292 RE/cycle, worst latency 542, 552 and 552 cycles, as in the table
-above); the table is from the RTL before the register stages, which lengthen an RE's path by a few cycles:
+and 0.3294 RE/cycle, worst latency 543, 553 and 553 cycles, as in the table
+above). The table below is from the RTL before the register stages and the
+reorder buffer's request stage, which lengthen an RE's path by a few
+cycles:
 
 | bundle size | 1 | 2 | 4 | 6 | 8 | 12 |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -341,16 +343,31 @@ their simulations.
   output router's half select (1,928) and the formatter FIFO's read-ahead
   pointers (about 1,050). The top level has not been timed on the current
   RTL, so no slack is known for these nets.
-- Some assertions restate the definition of the signal that they check and
-  cannot fail: three in `ldg_job_engine` (no fetch with an error pending, no
-  record into a full ring, no accept during an abort), the aborted-slot
-  checks of `ldg_chan_buf`, and one each in `ldg_ingress`,
-  `ldg_dispatch_admit`, `ldg_ctx_seq`, `ldg_out` and
-  `ldg_formatter_skid`. The abort behavior they name is checked by the unit
-  and top-level tests against the model, not by these assertions.
-- The dispatcher's PRE pass counter (`pre_pass_count_q`) is read only by
-  the testbench but is synthesized, and the unused two-cycle read branch of
-  `ldg_ram_1r1w` has enable registers without reset.
+- A few assertions still restate the definition of the signal that they
+  check, so they cannot fail: in `ldg_ingress` that received vectors and
+  layer symbols are never valid together and that an offered RE or column
+  has a valid job, in `ldg_dispatch_admit` that a commit and a
+  preprocessing request never meet, in `ldg_ctx_seq` that a pass names the
+  context of its phase, and in `ldg_dispatch` that nothing commits during
+  an abort. The checks of the engine, ingress, admission, context
+  sequencer, channel buffer, router and output buffer that restated their
+  definitions were rewritten against state of their own, and each was
+  shown to fire on a planted fault in a copy of the design.
+- Two abort gates are reached by no test, so a fault that removes either
+  would go unnoticed: the router's `!abort_i.slots[rel_i.slot]` term
+  (neither the output-side test nor the reorder buffer offers a release of
+  an aborted slot) and the abort term of `pre_fire` in
+  `ldg_dispatch_admit` (no test starts a preprocessing request in the
+  first cycle of an abort).
+- The reference model takes a start-of-job beat of the next job that
+  arrives in the middle of a job as ordinary data, while the interface
+  (Errors) has the ingress hold it and complete the current job with
+  zeros. No case sends that stimulus, so this rule is checked by the
+  ingress unit test only.
+- Verilator reads a bit select beyond a power-of-two-wide vector modulo its
+  width, which can hide an indexing fault. The planted fault m029 passed
+  the reorder tests that way until an assertion on the round robin's
+  winner was added.
 - No top-level case aborts a job while a bundle is in preprocessing or
   clears ENABLE during a descriptor fetch, because the top-level
   testbench cannot place either event. The lane tests `abort_pre` and
@@ -359,8 +376,8 @@ their simulations.
   written in one cycle, and unknown data in a cycle without a read, as the
   platform's own Verilog models do. No liberty or LEF file of the platform
   states either behavior.
-- The lane's result FIFO (4 x 2,594 bits) and the reorder buffer's two
-  output words (2 x 2,589 bits) are register arrays over 4,096 bits. Tiling
+- The lane's result FIFO (4 x 2,594 bits) and the reorder buffer's three
+  output words (3 x 2,585 bits) are register arrays over 4,096 bits. Tiling
   four words onto 32-word macros would be larger, so synthesis keeps
   arrays of at most four words as flip-flops.
 - The admission bound of 160 cycles holds while no finished context waits
@@ -369,7 +386,7 @@ their simulations.
   grows, and nothing is lost or reordered (architecture, Admission
   control). The dispatcher's assertion allows one turn per retry.
 - With the abort free, the ordering, ownership and drain claims are
-  bounded proofs (depths 37, 16, 32 and 22), because the induction
+  bounded proofs (depths 38, 16, 32 and 22), because the induction
   invariants describe the design without an abort.
 - Progress is proved as four stage bounds (a context's passes, the result
   FIFO head, the result write and the release of the oldest written RE),
