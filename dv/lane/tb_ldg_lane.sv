@@ -531,8 +531,9 @@ module tb_ldg_lane;
     endcase
     m_max = bundle_max(raw, spec.layers, ant);
     bundle_n[b] = norm_shift(m_max);
-    for (int u = 0; u < MAX_LAYERS; u++)
-    bundle_cols[b][u] = normalize_column(raw[u], bundle_n[b], ant);
+    for (int u = 0; u < MAX_LAYERS; u++) begin
+      bundle_cols[b][u] = normalize_column(raw[u], bundle_n[b], ant);
+    end
     if (spec.channel == ChanClamp) aim_clamp_column(b, spec, job_value);
   endfunction
 
