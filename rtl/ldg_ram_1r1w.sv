@@ -2,8 +2,8 @@
 // An array of up to 4,096 bits is built from registers. A larger one is tiled from ASAP7
 // fakeregfile macros (32x46, 64x64 or 128x64 by depth): each address's upper bits pick a row of
 // macros and a register of the row read last steers the read data. With READ_LATENCY = 2 the
-// request is registered once more at the macros, in one copy per GROUP_MACROS macros of a row,
-// so no flop drives more than a few macro pins of one kind. The request's enables are reset, and
+// request is registered once more at the macros, in one copy per GROUP_MACROS macros of a row
+// (the last copy takes the rest), so no flop drives more than a few macro pins of one kind. The request's enables are reset, and
 // the same tiling is simulated with the macro models, so every test runs the mapped array.
 module ldg_ram_1r1w #(
     parameter  int unsigned WIDTH        = 32,
@@ -39,7 +39,9 @@ module ldg_ram_1r1w #(
   localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
   localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
-  localparam int unsigned Groups = (Cols + GROUP_MACROS - 1) / GROUP_MACROS;
+  // The last group also takes the macros left over. A copy that drives a lone macro has so little
+  // load that it misses hold before the clock tree, at pins that are not write data.
+  localparam int unsigned Groups = (Cols < GROUP_MACROS) ? 1 : Cols / GROUP_MACROS;
 
   if (READ_LATENCY < 1 || READ_LATENCY > 2 || GROUP_MACROS < 1) begin : gen_param_check
     $error("ldg_ram_1r1w: READ_LATENCY must be 1 or 2 and GROUP_MACROS at least 1");
@@ -143,7 +145,7 @@ module ldg_ram_1r1w #(
 
       for (genvar g = 0; g < Groups; g++) begin : gen_group
         localparam int unsigned First = g * GROUP_MACROS;
-        localparam int unsigned Count = (Cols - First < GROUP_MACROS) ? Cols - First : GROUP_MACROS;
+        localparam int unsigned Count = (g == Groups - 1) ? Cols - First : GROUP_MACROS;
         localparam int unsigned Bits =
             (WIDTH - First * MacroWidth < Count * MacroWidth) ?
             WIDTH - First * MacroWidth : Count * MacroWidth;
