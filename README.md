@@ -303,10 +303,14 @@ count, and SPLIT back at its reset value after a reset in mid-traffic. All
 eleven pass on the RTL. The netlist case has not run yet (see Known issues).
 
 Before the register stages `make ci` took 24, 27 and 23 minutes in three
-runs on an 8-core machine. On the current tree `.ci/run` passed on a clean
-clone restricted to two cores in 66 minutes (`formal` 1,660 s, of which
-`order:progress` took 918 s and `order:drain` 788 s, `test` 1,290 s, of which
-`test-top` took 999 s). The unit testbenches compile their C++ at `-O0` and
+runs on an 8-core machine. On the tree before the register copies
+`.ci/run` passed on a clean clone restricted to two cores in 66 minutes
+(`formal` 1,660 s, of which `order:progress` took 918 s and `order:drain`
+788 s, `test` 1,290 s, of which `test-top` took 999 s). On commit 0bd94d2
+it passed on a clean clone restricted to six cores in 1,409 s (`formal`
+859 s, `lint` 436 s, `elab` 601 s, `test` 407 s, `mutants` 139 s), with
+a gate-level synthesis and a synthesis run on the other cores. The
+two-core figure has not been measured again. The unit testbenches compile their C++ at `-O0` and
 the top-level testbench at `-O1`, because their builds take far longer than
 their simulations.
 
