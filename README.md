@@ -365,7 +365,8 @@ their simulations.
 - The top-level case has not been run on a netlist. The flat synthesis of
   `ldg_top` at `LDG_CFG_GATES` spent over 50 minutes in technology mapping
   of the whole block and was stopped again, so the build now uses the
-  flow's hierarchical synthesis, as `make synth` does (GATES_STATE). The
+  flow's hierarchical synthesis, as `make synth` does. That run was still
+  mapping the output side's modules one by one after 40 minutes. The
   other checks of `make pnr-gates` pass on the current RTL.
 - A few assertions still restate the definition of the signal that they
   check, so they cannot fail: in `ldg_ingress` that received vectors and
