@@ -477,16 +477,31 @@ Errors
        in the expected job's tag_errors and flagged, unless its tag is
        cancelled. If the first beat of the job after the expected one
        arrives instead, the ingress holds it, completes the expected job
-       with zero-filled REs (flag bit 1, status 0, tag_errors + 1) and then
-       takes the held beat, so a lost flag never hangs the block. A first
-       beat of another job in the middle of a job is handled the same way,
-       and an item it cuts short is completed with zeros and counted once in
-       framing_errors. This holds in the job's last item too, where no whole
-       RE or column is left to fill: the job still counts one tag error and
-       sets flag bit 1. Beats without a start-of-job flag that are dropped
-       while waiting are not counted. The rule needs the next job to use the
-       same input stream and its descriptor to be accepted before its first
-       beat arrives. Otherwise that beat is dropped as a wrong tag
+       with zero-filled REs or columns (flag bit 1, status 0, tag_errors + 1)
+       and then takes the held beat. This needs the next job's descriptor to
+       have been accepted when its first beat arrives, otherwise the beat is
+       dropped as a wrong tag. Beats without a start-of-job flag that are
+       dropped while waiting are not counted
+   * - start-of-job beat inside a job
+     - a beat with sof set is never taken as data. Once a job has taken its
+       first beat, any later beat with sof set ends that job's input,
+       whatever its tag and wherever it falls (inside a two-beat item,
+       between items or in the job's last item). The job is completed with
+       zero-filled REs or columns (flag bit 1, status 0), an item the beat
+       cuts short is completed with zeros and counted once in
+       framing_errors, and the job counts exactly one tag error. The beat is
+       then held and handled as the first beat the next job is waiting for:
+       it waits until the next descriptor of the stream has been accepted,
+       and is then taken if its tag is that job's, dropped silently if its
+       tag is cancelled, and otherwise dropped and counted in that job's
+       tag_errors. So a lost flag never hangs the block, and a first beat is
+       never lost because its descriptor came late
+   * - beat of a cancelled tag
+     - a beat without sof is dropped silently wherever it arrives, also as
+       the beat after a first beat that was held over an abort, so a beat of
+       an aborted or rejected job never becomes data of another job. A beat
+       with sof ends a job it falls inside as above, and is then dropped
+       silently instead of being taken or counted
    * - abort (CTRL.ABORT)
      - every job in flight is stopped, closed with a record of status 3
        and removed from the block, as the Abort section describes, and
