@@ -24,6 +24,8 @@ rtl/ldg_lane_tags.sv
 rtl/ldg_lane_fifo_ptr.sv
 rtl/ldg_lane_fifo.sv
 rtl/ldg_lane_rx_queue.sv
+rtl/ldg_lane_tables.sv
+rtl/ldg_lane_stores.sv
 rtl/ldg_lane_dot.sv
 rtl/ldg_lane_update.sv
 rtl/ldg_lane_resid.sv

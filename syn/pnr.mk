@@ -8,10 +8,24 @@ PNR_STDCELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) 
 
 # Lane parts routed by make pnr-lane: each ldg_lane_<part> as a block of its own, and the rest of
 # ldg_lane with those blocks taken out (syn/pnr/rest.tcl). make pnr-gates checks the parts out of
-# reset. The residual update has no control output to check.
-PNR_LANE_BLOCKS := update tags rx_queue dot resid post result
+# reset. The residual update and the stores have no control output to check.
+#
+# Instances of ldg_lane in each part:
+#   update     u_update
+#   tags       u_tags
+#   rx_queue   u_rx_queue
+#   dot        u_dot
+#   resid      u_resid
+#   post       u_post
+#   result     u_result
+#   tables     u_tables (fill row register, layer tables and their metadata, entry delay, table
+#              write-back)
+#   stores     u_stores (column store slices and column delay, symbol store, z store and z delay)
+#   rest       ldg_lane's own logic (the other input registers, loop registers and vector delay,
+#              stage decode for the units, the abort's idle report)
+PNR_LANE_BLOCKS := update tags rx_queue dot resid post result tables stores
 PNR_LANE_PARTS ?= $(PNR_LANE_BLOCKS) rest
-GATES_LANE_PARTS ?= update rx_queue dot post result rest
+GATES_LANE_PARTS ?= update rx_queue dot post result tables rest
 
 # A unit is chan_buf or a lane part
 pnr_nick = $(if $(filter chan_buf,$(1)),ldg_chan_buf_32,ldg_lane_$(1)_$(PNR_ANTENNAS))
@@ -83,14 +97,19 @@ LANE_CONTROL_post := isqrt_valid_o entry_valid_o done_o busy_o
 LANE_IDLE_result := abort_slots_i=0 start_kind_i=0 start_emit_i=0 kind_i=0 emit_i=0 isqrt_valid_i=0 \
   result_ready_i=0
 LANE_CONTROL_result := empty_o drop_o result_valid_o
+# The top bit of a fill row is its valid
+LANE_IDLE_tables := abort_slots_i=0 fill_i:top=0 post_valid_i=0 post_done_i=0 table_wr_ready_i=0
+LANE_CONTROL_tables := fill_column_next_o fill_valid_o table_wr_valid_o table_pending_o
 # The rest keeps the name ldg_lane. Its tag inputs are its own pass register, passed through the
-# tags part, and the tags part's reset stages, so they are idle as a whole.
+# tags part, and the tags part's reset stages, so they are idle as a whole. The other parts'
+# outputs are held at their values in reset.
 LANE_MODULE_rest := ldg_lane
-LANE_IDLE_rest := abort_i=0 pass_i:27=0 pass_i:26=0 pass_i:25=0 rx_push_i=0 fill_i:top=0 \
-  table_wr_ready_i=0 u_tags_stage_o=0 u_rx_queue_empty_o=1 u_update_valid_o=0 u_post_entry_valid_o=0 \
-  u_post_done_o=0 u_post_busy_o=0 u_result_empty_o=1
-LANE_CONTROL_rest := abort_idle_o table_wr_valid_o u_tags_pass_i:27 u_tags_pass_i:26 u_tags_pass_i:25 \
-  u_rx_queue_push_i u_rx_queue_pop_i u_dot_valid_i u_result_abort_slots_i
+LANE_IDLE_rest := abort_i=0 pass_i:27=0 pass_i:26=0 pass_i:25=0 rx_push_i=0 u_tags_stage_o=0 \
+  u_rx_queue_empty_o=1 u_post_busy_o=0 u_result_empty_o=1 u_tables_fill_valid_o=0 \
+  u_tables_table_pending_o=0
+LANE_CONTROL_rest := abort_idle_o u_tags_pass_i:27 u_tags_pass_i:26 u_tags_pass_i:25 u_rx_queue_push_i \
+  u_rx_queue_pop_i u_dot_valid_i u_result_abort_slots_i u_stores_column_read_i u_stores_symbol_write_i \
+  u_stores_symbol_read_i u_stores_z_read_i
 
 # Lane part $(1) out of reset from X
 define gates_reset_lane

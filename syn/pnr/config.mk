@@ -61,11 +61,13 @@ endif
 # not use the flow's BLOCKS. It would route every part again in the lane's own work folder and
 # place their port-sized dies inside one lane die, and with CORNERS set their abstracts are
 # written per corner while its Makefile asks for a typical-corner model.
-# The rest has 13,688 ports at 4 antennas, because the job slots, fill row, layer tables and table
-# write-back are as wide as at 64. At the default 40% its die is 763 um around, and M4 and M5
-# held 7,880 pins there (1,314 um would be needed). With M6 and M7 it was 13,776. Pins one track
-# apart on all four layers give 27,564 positions, so the die stays sized by its cells, which keeps
-# the router's memory down. The z store's 12 register files get the rx queue's halo.
+# The tables part (9,932 ports at 4 antennas, because the job slots, fill row, layer tables and
+# table write-back are as wide as at 64) and the rest (3,839 ports around 5,726 cells) have more
+# ports than M4 and M5 hold around a die sized for their cells. Around the 763 um of the
+# undivided rest's die at the default 40%, M4 and M5 held 7,880 pins and M4 to M7 13,776, and
+# pins one track apart on all four layers gave 27,564 positions (about 36 per um of edge). Both
+# parts place their pins that way, so their dies stay sized by their cells, which keeps the
+# router's memory down.
 ifeq ($(PNR_LANE_TOP),ldg_lane_rest)
 ifeq ($(strip $(PNR_REST_PARTS)),)
 $(error the rest of the lane needs the list of routed parts in PNR_REST_PARTS)
@@ -73,10 +75,15 @@ endif
 export DESIGN_NAME = ldg_lane
 export SYNTH_BLACKBOXES = $(PNR_REST_PARTS)
 export SYNTH_CANONICALIZE_TCL = $(PNR_ROOT)/syn/pnr/rest.tcl
-export MACRO_PLACE_HALO = 6 2
+endif
+ifneq ($(filter $(PNR_LANE_TOP),ldg_lane_rest ldg_lane_tables),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+# The z store's 12 register files get the rx queue's halo
+ifeq ($(PNR_LANE_TOP),ldg_lane_stores)
+export MACRO_PLACE_HALO = 6 2
 endif
 else
 $(error PNR_UNIT must be chan_buf or lane)

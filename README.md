@@ -292,7 +292,9 @@ builds.
 | residual update (`ldg_lane_resid`) | 4 antennas | 34,292 | none | passes: 34,336 of 34,336 nets routed, 0 DRC violations, setup +600.6 ps (WC) and +1,568.1 ps (BC), hold +36.1 ps (WC) and +23.1 ps (BC), clock insertion 135 to 167 ps (WC), 63 minutes, 10.4 GB, routed on commit 83a257f (its RTL has not changed since) |
 | post-path (`ldg_lane_post`) | 4 antennas | 22,494 | none | passes: 21,877 of 21,877 nets routed, 0 DRC violations, setup +651.2 ps (WC) and +1,505.7 ps (BC), hold +42.3 ps (WC) and +19.2 ps (BC), clock insertion 124 to 160 ps (WC), 81 minutes, 8.3 GB, routed on commit 83a257f (its RTL has not changed since) |
 | result path (`ldg_lane_result`) | 4 antennas | 32,527 | none | first run stopped at pin placement (7,434 ports, 4,496 positions at 40%). With the die sized for the ports (10%, density 0.30) the second run reached detailed routing, 20% with 0 violations, and was stopped there at 16.5 GB after 7 minutes, because it could not finish before the other runs needed its memory |
-| rest of the lane (`ldg_lane` without its parts) | 4 antennas | 82,085 | 12 fakeregfile_32x46 | not placed or routed yet. 13,688 ports, with pins on M4 to M7 one track apart (27,564 positions), die 190.7 um square at 40%. Synthesis took 2 minutes (0.6 GB) and the floorplan 8 minutes (0.8 GB). Its netlist leaves reset from X with every control output known. Its detailed routing is expected to need well over the 10.4 GB of the 34,292-cell residual update |
+| fill row and layer tables (`ldg_lane_tables`) | 4 antennas | 38,294 | none | not placed or routed yet. 9,932 ports, with pins on M4 to M7 one track apart, die 121.2 um square at 40%. Synthesis took about a minute and the floorplan 3 minutes (0.5 GB), with +1,647.6 ps of setup slack (WC) before placement. Its netlist leaves reset from X with every control output known |
+| column, symbol and z stores (`ldg_lane_stores`) | 4 antennas | 37,721 | 12 fakeregfile_32x46 | not placed or routed yet. 1,642 ports. Synthesis took under a minute (0.4 GB). It has no control output, so its netlist is not started from X |
+| rest of the lane (`ldg_lane` without its parts) | 4 antennas | 5,726 | none | not placed or routed yet. 3,839 ports, with pins on M4 to M7 one track apart. Synthesis took under a minute (0.3 GB). Its netlist leaves reset from X with every control output known. Before the layer tables and the stores were taken out it had 82,085 cells |
 
 `make pnr-gates` runs the channel-buffer testbench at `LDG_CFG_PNR` on the
 channel buffer's synthesized netlist, abort logic included, and starts the
