@@ -4,7 +4,8 @@
 // pointer. Each stream has its own framer for job starts, tags and TLAST. Here we align the
 // received vectors, zero inactive antennas and layers, and keep the statistics of each slot.
 // On an abort both pointers step past the aborted jobs, as if their input had ended, and
-// the framers drop every beat that carries an aborted job's tag.
+// the framers drop every beat that carries an aborted job's tag or, without sof, a cancelled
+// tag.
 module ldg_ingress
   import ldg_pkg::*;
 #(
@@ -56,13 +57,19 @@ module ldg_ingress
 
   // Cancelled tags
   logic [2**TAG_W-1:0] cancelled_q;
+  logic [2**TAG_W-1:0] cancelled_d;
+
+  always_comb begin
+    cancelled_d = cancelled_q;
+    if (cancel_valid_i) cancelled_d[cancel_tag_i] = 1'b1;
+    if (uncancel_valid_i) cancelled_d[uncancel_tag_i] = 1'b0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cancelled_q <= '0;
     end else begin
-      if (cancel_valid_i) cancelled_q[cancel_tag_i] <= 1'b1;
-      if (uncancel_valid_i) cancelled_q[uncancel_tag_i] <= 1'b0;
+      cancelled_q <= cancelled_d;
     end
   end
 
@@ -80,10 +87,17 @@ module ldg_ingress
 
   assign dropped_tags = cancelled_q | aborted_tags;
 
-  // Beats on the streams that carry an aborted job's tag
+  // Beats on the streams that carry an aborted job's tag or a cancelled one
   logic rx_drop;
   logic sym_drop;
   logic chan_drop;
+  logic rx_cancelled;
+  logic sym_cancelled;
+  logic chan_cancelled;
+
+  assign rx_cancelled   = cancelled_d[rx_i.tuser.tag];
+  assign sym_cancelled  = cancelled_d[sym_i.tuser.tag];
+  assign chan_cancelled = cancelled_d[chan_i.tuser.tag];
 
   always_comb begin
     rx_drop   = 1'b0;
@@ -161,9 +175,9 @@ module ldg_ingress
   assign chan_last_group = BUNDLE_W'(chan_bundle_count - BUNDLE_CNT_W'(1));
 
   // Exponent of the last beat taken into the framing. While an item waits for its last beat,
-  // no other beat is taken, so this is the exponent of the item's first beat. Beats of aborted
-  // jobs are dropped before the framing and leave it alone, because a held start beat may be
-  // waiting for its job.
+  // no other beat is taken, so this is the exponent of the item's first beat. Dropped beats of
+  // aborted jobs and cancelled tags leave it alone, because a held start beat may be waiting
+  // for its job.
   logic rx_taken;
   logic chan_taken;
   exp_t rx_exp_q;
@@ -208,6 +222,7 @@ module ldg_ingress
       .in_valid_i         (rx_i.tvalid),
       .in_ready_o         (rx_tready_o),
       .in_drop_i          (rx_drop),
+      .in_cancelled_i     (rx_cancelled),
       .aborting_i         (abort_i.active),
       .in_taken_o         (rx_taken),
       .job_valid_i        (re_job_valid && !re_downlink),
@@ -217,6 +232,8 @@ module ldg_ingress
       .next_valid_i       (re_next_valid && !re_next_downlink),
       .next_tag_i         (re_next_tag),
       .cancelled_i        (dropped_tags),
+      .aborted_i          (aborted_tags),
+      .uncancel_i         (uncancel_valid_i),
       .out_data_o         (rx_data),
       .out_item_o         (rx_item),
       .out_group_o        (rx_group),
@@ -276,6 +293,7 @@ module ldg_ingress
       .in_valid_i         (sym_i.tvalid),
       .in_ready_o         (sym_tready_o),
       .in_drop_i          (sym_drop),
+      .in_cancelled_i     (sym_cancelled),
       .aborting_i         (abort_i.active),
       .in_taken_o         (sym_taken),
       .job_valid_i        (re_job_valid && re_downlink),
@@ -285,6 +303,8 @@ module ldg_ingress
       .next_valid_i       (re_next_valid && re_next_downlink),
       .next_tag_i         (re_next_tag),
       .cancelled_i        (dropped_tags),
+      .aborted_i          (aborted_tags),
+      .uncancel_i         (uncancel_valid_i),
       .out_data_o         (sym_data),
       .out_item_o         (sym_item),
       .out_group_o        (sym_group),
@@ -358,6 +378,7 @@ module ldg_ingress
       .in_valid_i         (chan_i.tvalid),
       .in_ready_o         (chan_tready_o),
       .in_drop_i          (chan_drop),
+      .in_cancelled_i     (chan_cancelled),
       .aborting_i         (abort_i.active),
       .in_taken_o         (chan_taken),
       .job_valid_i        (chan_job_valid),
@@ -367,6 +388,8 @@ module ldg_ingress
       .next_valid_i       (chan_next_valid),
       .next_tag_i         (chan_next_tag),
       .cancelled_i        (dropped_tags),
+      .aborted_i          (aborted_tags),
+      .uncancel_i         (uncancel_valid_i),
       .out_data_o         (chan_data),
       .out_item_o         (chan_item),
       .out_group_o        (chan_group),

@@ -1,11 +1,10 @@
 // Framing of one input stream: job start and tag checks, TLAST checks, padding and dropping.
 // A beat that does not complete an item waits in the hold register, where a start-of-job
-// beat is classified against the current and the next job of the stream. An item leaves
-// while its last beat is still on the stream, and that beat is taken only with the item,
-// so out_ready_i goes straight to in_ready_o. Items lost to an early TLAST or a missing
-// start are padded with zeros, so every job leaves with exactly its item count. A beat of an
-// aborted job is taken and dropped in the cycle after it is seen, and never enters the
-// framing.
+// beat is classified against the current and the next job of the stream. A start beat that
+// falls inside a started job ends it, and the beat is classified once the rest of the job has
+// been padded. An item leaves while its last beat is still on the stream, and that beat is
+// taken only with the item, so out_ready_i goes straight to in_ready_o. A beat of an aborted
+// job, and a beat without sof of a cancelled tag, is dropped without entering the framing.
 module ldg_ingress_framer
   import ldg_pkg::*;
 #(
@@ -26,6 +25,7 @@ module ldg_ingress_framer
     input  logic              in_valid_i,
     output logic              in_ready_o,
     input  logic              in_drop_i,
+    input  logic              in_cancelled_i,
     input  logic              aborting_i,
     output logic              in_taken_o,
 
@@ -37,6 +37,8 @@ module ldg_ingress_framer
     input logic                next_valid_i,
     input logic [   TAG_W-1:0] next_tag_i,
     input logic [2**TAG_W-1:0] cancelled_i,
+    input logic [2**TAG_W-1:0] aborted_i,
+    input logic                uncancel_i,
 
     // Items, beat 0 in the low half
     output logic [   OutW-1:0] out_data_o,
@@ -57,7 +59,7 @@ module ldg_ingress_framer
     output logic tag_error_o,
     output logic framing_error_o,
 
-    // No item in assembly and no held beat of a cancelled or aborted job
+    // No item in assembly and no held beat of an aborted job
     output logic idle_o
 );
 
@@ -88,8 +90,6 @@ module ldg_ingress_framer
   pad_e                pad_d;
   logic                started_q;
   logic                started_d;
-  logic                end_held_q;
-  logic                end_held_d;
   logic                open_q;
   logic                drop_odd_q;
   logic                drop_odd_d;
@@ -114,7 +114,13 @@ module ldg_ingress_framer
   logic take_free;
   logic drop_q;
   logic drop;
+  logic cancel_q;
+  logic cancel_drop;
+  logic recheck_q;
+  logic skip;
+  logic port_beat;
   logic in_fire;
+  logic discard;
 
   if (TWO_BEATS) begin : gen_port_two
     assign port_item = hold_q == HOLD_BEAT0 && !hold_last_q;
@@ -126,7 +132,7 @@ module ldg_ingress_framer
   // while the stream has no current job.
   assign take_free = open_q && job_valid_i && hold_q == HOLD_EMPTY && pad_q == PAD_NONE;
 
-  // The drop is decided from a registered match, so that TREADY does not depend on TUSER.
+  // Drops are decided from a registered match, so that TREADY does not depend on TUSER.
   // A beat that is not taken stays unchanged on the stream, so the match still holds while the
   // abort runs. The abort can end in the cycle after the match, and then the beat must wait for
   // the next job, so the match counts only while aborting_i is still set.
@@ -140,9 +146,39 @@ module ldg_ingress_framer
 
   assign drop = drop_q && aborting_i;
 
+  // A cancelled tag's match is taken against the cancellations of the next cycle. The engine
+  // accepts a job and uncancels its tag in the same cycle, after the match of the waiting beat
+  // was registered, so no cancelled beat is dropped in that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_q <= 1'b0;
+    end else begin
+      cancel_q <= open_q && in_valid_i && !in_sof_i && in_cancelled_i && !in_ready_o;
+    end
+  end
+
+  assign cancel_drop = cancel_q && job_valid_i && !uncancel_i;
+
+  // After a cancelled drop the next beat waits one cycle at the port, so that a run of
+  // cancelled beats is dropped whole. A cancelled beat that arrives without waiting, as the
+  // beat that completes an item, is still taken as data, because dropping it there would put
+  // the tag look-up in series with out_valid_o.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recheck_q <= 1'b0;
+    end else begin
+      recheck_q <= cancel_drop || (recheck_q && !(in_valid_i && !in_ready_o));
+    end
+  end
+
+  assign skip = drop || cancel_drop;
+  assign port_beat = in_valid_i && !skip && !recheck_q;
+
   always_comb begin
-    if (drop) begin
+    if (skip) begin
       in_ready_o = 1'b1;
+    end else if (recheck_q) begin
+      in_ready_o = 1'b0;
     end else if (port_item && job_valid_i) begin
       in_ready_o = out_ready_i;
     end else begin
@@ -150,8 +186,11 @@ module ldg_ingress_framer
     end
   end
 
-  assign in_fire = in_valid_i && in_ready_o && !drop;
-  assign in_taken_o = in_fire;
+  assign in_fire = in_valid_i && in_ready_o && !skip;
+
+  // A cancelled beat taken where it completes no item is dropped here
+  assign discard = in_fire && !port_item && !in_sof_i && in_cancelled_i;
+  assign in_taken_o = in_fire && !discard;
 
   // Item side
   logic item_real;
@@ -168,7 +207,7 @@ module ldg_ingress_framer
     if (pad_q != PAD_NONE) begin
       out_valid_o = 1'b1;
     end else if (TWO_BEATS && hold_q == HOLD_BEAT0) begin
-      out_valid_o = hold_last_q || (in_valid_i && !drop);
+      out_valid_o = hold_last_q || port_beat;
       item_real   = 1'b1;
       item_cut    = hold_last_q || in_sof_i;
       item_tlast  = hold_last_q || in_last_i;
@@ -180,7 +219,7 @@ module ldg_ingress_framer
       item_tlast = hold_last_q;
       out_data_o[DATA_W-1:0] = hold_data_q;
     end else if (!TWO_BEATS && port_item) begin
-      out_valid_o = in_valid_i && !drop && !in_sof_i;
+      out_valid_o = port_beat && !in_sof_i;
       item_real = 1'b1;
       item_tlast = in_last_i;
       out_data_o[DATA_W-1:0] = in_data_i;
@@ -197,14 +236,16 @@ module ldg_ingress_framer
 
   // Start-of-job beat in the hold register
   logic hold_cancelled;
+  logic hold_aborted;
   logic classify;
 
   assign hold_cancelled = cancelled_i[hold_tag_q];
+  assign hold_aborted = aborted_i[hold_tag_q];
   assign classify = hold_q == HOLD_RAW && pad_q == PAD_NONE;
 
   // A held start beat of a job not yet accepted is kept over an abort
   assign idle_o = !started_q && sync_q == SYNC_HUNT && pad_q == PAD_NONE &&
-      (hold_q == HOLD_EMPTY || (hold_q == HOLD_RAW && !hold_cancelled));
+      (hold_q == HOLD_EMPTY || (hold_q == HOLD_RAW && !hold_aborted));
 
   // Framing decisions
   always_comb begin
@@ -212,7 +253,6 @@ module ldg_ingress_framer
     hold_d          = hold_q;
     pad_d           = pad_q;
     started_d       = started_q;
-    end_held_d      = end_held_q;
     drop_odd_d      = drop_odd_q;
     item_d          = item_q;
     group_d         = group_q;
@@ -235,10 +275,13 @@ module ldg_ingress_framer
         hold_d = HOLD_EMPTY;
         framing_error_o = TWO_BEATS && item_cut;
         if (in_fire && in_sof_i) begin
-          // A new job starts inside this item, so its first beat waits for classification.
+          // A start beat inside the item ends the job, so the rest of it is padded and the
+          // beat waits for the next job.
           hold_d = HOLD_RAW;
           hold_load = 1'b1;
           sync_d = SYNC_HUNT;
+          pad_d = PAD_JOB;
+          tag_error_o = 1'b1;
         end else if (last_of_group) begin
           if (!item_tlast && !last_of_job) begin
             sync_d = SYNC_DROP;
@@ -258,54 +301,48 @@ module ldg_ingress_framer
         end
       end
       if (last_of_job) begin
-        item_d  = '0;
-        group_d = '0;
-        pad_d   = PAD_NONE;
-        sync_d  = SYNC_HUNT;
-
-        // A start beat that cuts the last item may be the next job's, which counts a tag error
-        // of this job. Its tag is compared from the hold register, so the job ends when the
-        // beat is classified.
-        if (hold_load) begin
-          end_held_d = 1'b1;
-        end else begin
-          job_end_o = 1'b1;
-          started_d = 1'b0;
-        end
+        item_d    = '0;
+        group_d   = '0;
+        pad_d     = PAD_NONE;
+        sync_d    = SYNC_HUNT;
+        job_end_o = 1'b1;
+        started_d = 1'b0;
       end
     end else if (in_fire && !port_item) begin
       // Beat taken into a free hold register, or dropped
       if (in_sof_i) begin
         hold_d = HOLD_RAW;
         hold_load = 1'b1;
-        started_o = !started_q && in_tag_i == job_tag_i;
-      end else if (TWO_BEATS && sync_q == SYNC_STEP) begin
+        if (started_q) begin
+          sync_d      = SYNC_HUNT;
+          pad_d       = PAD_JOB;
+          tag_error_o = 1'b1;
+        end else begin
+          started_o = in_tag_i == job_tag_i;
+        end
+      end else if (TWO_BEATS && sync_q == SYNC_STEP && !discard) begin
         hold_d = HOLD_BEAT0;
         hold_load = 1'b1;
-      end else if (sync_q == SYNC_DROP) begin
+      end else if (sync_q == SYNC_DROP && !discard) begin
         framing_error_o = !TWO_BEATS || !drop_odd_q;
         drop_odd_d = !drop_odd_q;
         if (in_last_i) sync_d = SYNC_STEP;
       end
     end else if (in_fire && in_sof_i) begin
       // Start beat where a one-beat item was due
-      hold_d = HOLD_RAW;
-      hold_load = 1'b1;
-      sync_d = SYNC_HUNT;
+      hold_d      = HOLD_RAW;
+      hold_load   = 1'b1;
+      sync_d      = SYNC_HUNT;
+      pad_d       = PAD_JOB;
+      tag_error_o = 1'b1;
     end
 
-    // Classify a held start-of-job beat
+    // Classify a held start-of-job beat. No job is started here, because a start beat inside
+    // a started job is held only until the job has been padded and has ended.
     if (classify) begin
       if (!job_valid_i) begin
-        if (hold_cancelled) hold_d = HOLD_EMPTY;
-      end else if (end_held_q) begin
-        // Every item is out, so the job ends here, and the beat is classified again against
-        // the job after it
-        job_end_o   = 1'b1;
-        started_d   = 1'b0;
-        end_held_d  = 1'b0;
-        tag_error_o = next_valid_i && hold_tag_q == next_tag_i;
-      end else if (!started_q && hold_tag_q == job_tag_i) begin
+        if (hold_aborted) hold_d = HOLD_EMPTY;
+      end else if (hold_tag_q == job_tag_i) begin
         started_d    = 1'b1;
         started_o    = 1'b1;
         first_beat_o = 1'b1;
@@ -317,7 +354,7 @@ module ldg_ingress_framer
         sync_d      = SYNC_HUNT;
         tag_error_o = 1'b1;
         started_d   = 1'b1;
-        started_o   = !started_q;
+        started_o   = 1'b1;
       end else begin
         hold_d      = HOLD_EMPTY;
         sync_d      = SYNC_HUNT;
@@ -328,12 +365,11 @@ module ldg_ingress_framer
     // A job withdrawn in mid-stream is abandoned
     if (!job_valid_i && (started_q || sync_q != SYNC_HUNT || pad_q != PAD_NONE ||
                          hold_q == HOLD_BEAT0 || hold_q == HOLD_ITEM)) begin
-      sync_d     = SYNC_HUNT;
-      pad_d      = PAD_NONE;
-      started_d  = 1'b0;
-      end_held_d = 1'b0;
-      item_d     = '0;
-      group_d    = '0;
+      sync_d    = SYNC_HUNT;
+      pad_d     = PAD_NONE;
+      started_d = 1'b0;
+      item_d    = '0;
+      group_d   = '0;
       if (hold_q == HOLD_BEAT0 || hold_q == HOLD_ITEM) hold_d = HOLD_EMPTY;
       job_end_o       = 1'b0;
       started_o       = 1'b0;
@@ -351,7 +387,6 @@ module ldg_ingress_framer
       hold_q      <= HOLD_EMPTY;
       pad_q       <= PAD_NONE;
       started_q   <= 1'b0;
-      end_held_q  <= 1'b0;
       open_q      <= 1'b0;
       drop_odd_q  <= 1'b0;
       item_q      <= '0;
@@ -363,7 +398,6 @@ module ldg_ingress_framer
       hold_q     <= hold_d;
       pad_q      <= pad_d;
       started_q  <= started_d;
-      end_held_q <= end_held_d;
       open_q     <= 1'b1;
       drop_odd_q <= drop_odd_d;
       item_q     <= item_d;
@@ -412,6 +446,9 @@ module ldg_ingress_framer
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_q |-> in_valid_i)
   else $error("ldg_ingress_framer: beat to drop withdrawn before it was taken");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_q |-> in_valid_i && !in_sof_i)
+  else $error("ldg_ingress_framer: cancelled beat withdrawn or changed before it was dropped");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !job_valid_i |=> idle_o || hold_q == HOLD_RAW)
   else $error("ldg_ingress_framer: item state kept without a current job");
@@ -424,17 +461,25 @@ module ldg_ingress_framer
       pad_q != PAD_NONE |-> hold_q == HOLD_EMPTY || hold_q == HOLD_RAW)
   else $error("ldg_ingress_framer: padding while an item is held");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pad_q != PAD_NONE |-> !in_fire)
+  else $error("ldg_ingress_framer: beat taken while the job is padded");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_i |-> item_q <= job_last_item_i && group_q <= job_last_group_i)
   else $error("ldg_ingress_framer: position beyond the job");
 
-  // A job whose last item was cut ends in the next cycle, or is withdrawn
+  // A started job is either taking items or padded to its end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      end_held_q |-> started_q && hold_q == HOLD_RAW && pad_q == PAD_NONE)
-  else $error("ldg_ingress_framer: job end pending without a held start beat");
+      started_q && pad_q == PAD_NONE |-> sync_q != SYNC_HUNT)
+  else $error("ldg_ingress_framer: started job hunting for a start beat");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) end_held_q |=> !end_held_q)
-  else $error("ldg_ingress_framer: job end pending for more than one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) classify |-> !started_q)
+  else $error("ldg_ingress_framer: start beat classified inside a started job");
+
+  // A started job counts a tag error only for the start beat that ends it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      started_q && tag_error_o |-> in_fire && in_sof_i && (pad_d == PAD_JOB || job_end_o))
+  else $error("ldg_ingress_framer: tag error of a started job without a start beat ending it");
 
   // An item completed from the port leaves together with the beat that completes it
   if (TWO_BEATS) begin : gen_two_beat_checks

@@ -182,6 +182,14 @@ module tb_ldg_ingress;
       void'(expect_rx(job, slot, symbol, subcarrier, '0, '0));
     endfunction
 
+    function void expect_zero_res(job_t job, int slot, int symbol, int subcarrier);
+      for (int s = symbol; s < int'(job.symbols); s++) begin
+        for (int c = s == symbol ? subcarrier : 0; c < int'(job.subcarriers); c++) begin
+          expect_zero_re(job, slot, s, c);
+        end
+      end
+    endfunction
+
     function void expect_sym(job_t job, int slot, int symbol, int subcarrier, layer_vec_t raw);
       re_t item;
       item.slot = SLOT_W'(slot);
@@ -256,6 +264,17 @@ module tb_ldg_ingress;
       return expect_rx(job, slot, symbol, subcarrier, raw, exponent);
     endfunction
 
+    // First beat of an RE whose second beat never comes, with its RE completed with zeros
+    function int rx_cut(job_t job, int slot, int symbol, int subcarrier, bit sof);
+      column_t raw;
+      exp_t exponent;
+      raw = random_vector();
+      exponent = random_exponent(job.e_ref);
+      push_rx(raw[HalfAnt-1:0], sof, int'(job.tag), exponent, 1'b0);
+      raw[MAX_ANT-1:HalfAnt] = '0;
+      return expect_rx(job, slot, symbol, subcarrier, raw, exponent);
+    endfunction
+
     // Whole jobs without errors
     function int clean_uplink(job_t job, int slot);
       int saturations;
@@ -287,6 +306,15 @@ module tb_ldg_ingress;
       push_chan(raw[HalfAnt-1:0], sof, int'(job.tag),
                 column == 0 ? bundle_exp : exp_t'(next_random()), 1'b0);
       push_chan(raw[MAX_ANT-1:HalfAnt], 1'b0, int'(job.tag), exp_t'(next_random()), last);
+      expect_col(job, slot, bundle, column, raw, bundle_exp);
+    endfunction
+
+    function void channel_cut(job_t job, int slot, int bundle, int column, exp_t bundle_exp);
+      column_t raw;
+      raw = random_vector();
+      push_chan(raw[HalfAnt-1:0], 1'b0, int'(job.tag),
+                column == 0 ? bundle_exp : exp_t'(next_random()), 1'b0);
+      raw[MAX_ANT-1:HalfAnt] = '0;
       expect_col(job, slot, bundle, column, raw, bundle_exp);
     endfunction
 
@@ -396,6 +424,12 @@ module tb_ldg_ingress;
     function void stray_chan(int tag, int count);
       for (int b = 0; b < count; b++) begin
         push_chan({32{next_random()}}, b == 0, tag, '0, b == count - 1);
+      end
+    endfunction
+
+    function void stray_sym(int tag, int count);
+      for (int b = 0; b < count; b++) begin
+        push_sym({16{next_random()}}, b == 0, tag, b == count - 1);
       end
     endfunction
   endclass
@@ -745,6 +779,385 @@ module tb_ldg_ingress;
     uncancel_valid = 1'b0;
   endtask
 
+  // Load as the job engine accepts a descriptor, which uncancels the job's tag in the same cycle
+  task automatic load_accepted(input job_t value, output int slot);
+    load(value, slot);
+    uncancel_valid = 1'b1;
+    uncancel_tag   = value.tag;
+    @(negedge clk);
+    uncancel_valid = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Start beats inside a job and beats of cancelled tags
+  // ---------------------------------------------------------------------------
+
+  localparam string StreamCases[14] = '{
+      "late_next_cut_rx",
+      "late_next_reused_tag_rx",
+      "late_next_sym",
+      "late_next_cut_chan",
+      "other_cut_rx",
+      "other_between_rx",
+      "other_cut_last_rx",
+      "cancelled_cut_last_rx",
+      "other_between_sym",
+      "other_cut_chan",
+      "aborted_behind_held_rx",
+      "aborted_behind_held_sym",
+      "rejected_behind_held_chan",
+      "cancelled_inside_job_rx"
+  };
+
+  string only_case;
+
+  task automatic run_case(input string name);
+    job_t first;
+    job_t second;
+    int slot_a;
+    int slot_b;
+    int saturations;
+    int saturations_second;
+    column_t raw_next;
+    exp_t exponent_next;
+    exp_t bundle_exp;
+    layer_vec_t symbols;
+    layer_vec_t symbols_next;
+
+    $display("ingress: case %s", name);
+    case (name)
+      // The next job's first beat cuts the last RE before the next descriptor is accepted. The
+      // job ends with the cut RE and one tag error, and the beat waits for its own job.
+      "late_next_cut_rx": begin
+        first = stimulus::make_job(100, MODE_MMSE, 2, ANT_64, 3, 1, 1, 0, 0);
+        load(first, slot_a);
+        clear_start_counts();
+        stim.clean_channel(first, slot_a);
+        saturations = stim.rx_vector(first, slot_a, 0, 0, 1'b1, 1'b0);
+        saturations += stim.rx_vector(first, slot_a, 0, 1, 1'b0, 1'b0);
+        saturations += stim.rx_cut(first, slot_a, 0, 2, 1'b0);
+        raw_next = stim.random_vector();
+        exponent_next = stim.random_exponent('0);
+        stim.push_rx(raw_next[HalfAnt-1:0], 1'b1, 101, exponent_next, 1'b0);
+        finish(slot_a, saturations, 1, 1);
+        second = stimulus::make_job(101, MODE_MMSE, 2, ANT_64, 1, 1, 1, 4, 0);
+        load_accepted(second, slot_b);
+        stim.push_rx(raw_next[MAX_ANT-1:HalfAnt], 1'b0, 101, '0, 1'b1);
+        saturations = stim.expect_rx(second, slot_b, 0, 0, raw_next, exponent_next);
+        stim.clean_channel(second, slot_b);
+        finish(slot_b, saturations, 0, 0);
+        check(start_count[0] == 2 && first_count[0] == 2 && first_slot_seen[0] == slot_b, $sformatf(
+              "held start beat: %0d start beats, %0d first beats, last in slot %0d",
+              start_count[0],
+              first_count[0],
+              first_slot_seen[0]
+              ));
+      end
+
+      // As above in place of the last RE's first beat, with the next job's tag still cancelled
+      // from an earlier descriptor. The held beat and the job's second beat wait for the job,
+      // whose acceptance uncancels the tag, and both are then taken.
+      "late_next_reused_tag_rx": begin
+        cancel(8'd103);
+        first = stimulus::make_job(102, MODE_MMSE, 2, ANT_32, 2, 1, 1, 8, 0);
+        load(first, slot_a);
+        stim.clean_channel(first, slot_a);
+        saturations = stim.rx_vector(first, slot_a, 0, 0, 1'b1, 1'b0);
+        raw_next = stim.random_vector();
+        exponent_next = stim.random_exponent('0);
+        stim.push_rx(raw_next[HalfAnt-1:0], 1'b1, 103, exponent_next, 1'b0);
+        stim.push_rx(raw_next[MAX_ANT-1:HalfAnt], 1'b0, 103, '0, 1'b1);
+        stim.expect_zero_re(first, slot_a, 0, 1);
+        finish(slot_a, saturations, 0, 1);
+        wait_cycles(10);
+        check(!rx_tready && rx.tvalid && rx.tuser.tag == 8'd103 && stim.rx_beats.size() == 0,
+              "second beat of a job not yet accepted not waiting at the port");
+        second = stimulus::make_job(103, MODE_MMSE, 2, ANT_64, 1, 1, 1, 12, 0);
+        load_accepted(second, slot_b);
+        saturations = stim.expect_rx(second, slot_b, 0, 0, raw_next, exponent_next);
+        stim.clean_channel(second, slot_b);
+        finish(slot_b, saturations, 0, 0);
+      end
+
+      // Layer symbols: the next job's first beat in place of the last item, before its
+      // descriptor is accepted
+      "late_next_sym": begin
+        first = stimulus::make_job(120, MODE_DOWNLINK, 4, ANT_32, 3, 1, 1, 16, 0);
+        load(first, slot_a);
+        stim.clean_channel(first, slot_a);
+        for (int c = 0; c < 2; c++) begin
+          symbols = layer_vec_t'(stim.random_vector());
+          stim.push_sym(symbols, c == 0, 120, 1'b0);
+          stim.expect_sym(first, slot_a, 0, c, symbols);
+        end
+        symbols_next = layer_vec_t'(stim.random_vector());
+        stim.push_sym(symbols_next, 1'b1, 121, 1'b0);
+        stim.expect_sym(first, slot_a, 0, 2, '0);
+        finish(slot_a, 0, 0, 1);
+        second = stimulus::make_job(121, MODE_DOWNLINK, 2, ANT_32, 2, 1, 1, 20, 0);
+        load_accepted(second, slot_b);
+        stim.expect_sym(second, slot_b, 0, 0, symbols_next);
+        symbols = layer_vec_t'(stim.random_vector());
+        stim.push_sym(symbols, 1'b0, 121, 1'b1);
+        stim.expect_sym(second, slot_b, 0, 1, symbols);
+        stim.clean_channel(second, slot_b);
+        finish(slot_b, 0, 0, 0);
+      end
+
+      // Channel: the next job's first beat cuts the last column before its descriptor is
+      // accepted
+      "late_next_cut_chan": begin
+        first = stimulus::make_job(122, MODE_MMSE, 2, ANT_64, 1, 1, 1, 24, 0);
+        load(first, slot_a);
+        saturations = stim.clean_uplink(first, slot_a);
+        bundle_exp  = stim.random_exponent('0);
+        stim.channel_column(first, slot_a, 0, 0, bundle_exp, 1'b1, 1'b0);
+        stim.channel_cut(first, slot_a, 0, 1, bundle_exp);
+        raw_next = stim.random_vector();
+        exponent_next = stim.random_exponent('0);
+        stim.push_chan(raw_next[HalfAnt-1:0], 1'b1, 123, exponent_next, 1'b0);
+        finish(slot_a, saturations, 1, 1);
+        second = stimulus::make_job(123, MODE_MMSE, 1, ANT_64, 1, 1, 1, 28, 0);
+        load_accepted(second, slot_b);
+        stim.push_chan(raw_next[MAX_ANT-1:HalfAnt], 1'b0, 123, '0, 1'b1);
+        stim.expect_col(second, slot_b, 0, 0, raw_next, exponent_next);
+        saturations = stim.clean_uplink(second, slot_b);
+        finish(slot_b, saturations, 0, 0);
+      end
+
+      // A start beat of neither job cuts RE 1 of six with the next job accepted. The job ends
+      // there with one framing error and one tag error, and the beat is then dropped as a wrong
+      // first beat of the next job.
+      "other_cut_rx": begin
+        first  = stimulus::make_job(110, MODE_MMSE, 2, ANT_64, 3, 1, 2, 32, 0);
+        second = stimulus::make_job(111, MODE_MMSE, 2, ANT_32, 2, 1, 1, 36, 0);
+        load(first, slot_a);
+        load(second, slot_b);
+        stim.clean_channel(first, slot_a);
+        saturations = stim.rx_vector(first, slot_a, 0, 0, 1'b1, 1'b0);
+        saturations += stim.rx_cut(first, slot_a, 0, 1, 1'b0);
+        stim.stray_rx(115, 2);
+        stim.expect_zero_res(first, slot_a, 0, 2);
+        saturations_second = stim.clean_uplink(second, slot_b);
+        stim.clean_channel(second, slot_b);
+        finish(slot_a, saturations, 1, 1);
+        finish(slot_b, saturations_second, 0, 1);
+      end
+
+      // The same start beat between REs, in place of RE 2 of four
+      "other_between_rx": begin
+        first  = stimulus::make_job(112, MODE_MMSE, 2, ANT_64, 4, 1, 1, 40, 0);
+        second = stimulus::make_job(113, MODE_MMSE, 2, ANT_64, 2, 1, 1, 44, 0);
+        load(first, slot_a);
+        load(second, slot_b);
+        stim.clean_channel(first, slot_a);
+        saturations = stim.rx_vector(first, slot_a, 0, 0, 1'b1, 1'b0);
+        saturations += stim.rx_vector(first, slot_a, 0, 1, 1'b0, 1'b0);
+        stim.stray_rx(116, 1);
+        stim.expect_zero_res(first, slot_a, 0, 2);
+        saturations_second = stim.clean_uplink(second, slot_b);
+        stim.clean_channel(second, slot_b);
+        finish(slot_a, saturations, 0, 1);
+        finish(slot_b, saturations_second, 0, 1);
+      end
+
+      // The same start beat cutting the last RE
+      "other_cut_last_rx": begin
+        first  = stimulus::make_job(114, MODE_MMSE, 2, ANT_64, 2, 1, 1, 48, 0);
+        second = stimulus::make_job(117, MODE_MMSE, 2, ANT_64, 2, 1, 1, 52, 0);
+        load(first, slot_a);
+        load(second, slot_b);
+        stim.clean_channel(first, slot_a);
+        saturations = stim.rx_vector(first, slot_a, 0, 0, 1'b1, 1'b0);
+        saturations += stim.rx_cut(first, slot_a, 0, 1, 1'b0);
+        stim.stray_rx(115, 2);
+        saturations_second = stim.clean_uplink(second, slot_b);
+        stim.clean_channel(second, slot_b);
+        finish(slot_a, saturations, 1, 1);
+        finish(slot_b, saturations_second, 0, 1);
+      end
+
+      // A start beat of a cancelled tag cutting the last RE still ends the job with one tag
+      // error, and the next job counts nothing for it
+      "cancelled_cut_last_rx": begin
+        cancel(8'd118);
+        first  = stimulus::make_job(119, MODE_MMSE, 2, ANT_64, 2, 1, 1, 56, 0);
+        second = stimulus::make_job(124, MODE_MMSE, 2, ANT_64, 2, 1, 1, 60, 0);
+        load(first, slot_a);
+        load(second, slot_b);
+        stim.clean_channel(first, slot_a);
+        saturations = stim.rx_vector(first, slot_a, 0, 0, 1'b1, 1'b0);
+        saturations += stim.rx_cut(first, slot_a, 0, 1, 1'b0);
+        stim.stray_rx(118, 2);
+        saturations_second = stim.clean_uplink(second, slot_b);
+        stim.clean_channel(second, slot_b);
+        finish(slot_a, saturations, 1, 1);
+        finish(slot_b, saturations_second, 0, 0);
+      end
+
+      // Layer symbols: a start beat of neither job in place of item 2 of four
+      "other_between_sym": begin
+        first  = stimulus::make_job(125, MODE_DOWNLINK, 5, ANT_32, 4, 1, 1, 64, 0);
+        second = stimulus::make_job(126, MODE_DOWNLINK, 3, ANT_32, 2, 1, 2, 68, 0);
+        load(first, slot_a);
+        load(second, slot_b);
+        stim.clean_channel(first, slot_a);
+        for (int c = 0; c < 2; c++) begin
+          symbols = layer_vec_t'(stim.random_vector());
+          stim.push_sym(symbols, c == 0, 125, 1'b0);
+          stim.expect_sym(first, slot_a, 0, c, symbols);
+        end
+        stim.stray_sym(127, 2);
+        stim.expect_sym(first, slot_a, 0, 2, '0);
+        stim.expect_sym(first, slot_a, 0, 3, '0);
+        stim.clean_downlink(second, slot_b);
+        stim.clean_channel(second, slot_b);
+        finish(slot_a, 0, 0, 1);
+        finish(slot_b, 0, 0, 1);
+      end
+
+      // Channel: a start beat of neither job cuts column 1 of three
+      "other_cut_chan": begin
+        first  = stimulus::make_job(128, MODE_MMSE, 3, ANT_64, 1, 1, 1, 72, 0);
+        second = stimulus::make_job(129, MODE_MMSE, 2, ANT_32, 1, 2, 1, 76, 0);
+        load(first, slot_a);
+        load(second, slot_b);
+        saturations = stim.clean_uplink(first, slot_a);
+        bundle_exp  = stim.random_exponent('0);
+        stim.channel_column(first, slot_a, 0, 0, bundle_exp, 1'b1, 1'b0);
+        stim.channel_cut(first, slot_a, 0, 1, bundle_exp);
+        stim.stray_chan(139, 2);
+        stim.expect_col(first, slot_a, 0, 2, '0, bundle_exp);
+        saturations_second = stim.clean_uplink(second, slot_b);
+        stim.clean_channel(second, slot_b);
+        finish(slot_a, saturations, 1, 1);
+        finish(slot_b, saturations_second, 0, 1);
+      end
+
+      // Beats without sof of an aborted job, sent after the abort, wait behind the held first
+      // beat of a job not yet accepted. Once that job is loaded they are dropped, and its own
+      // second beat completes its RE. The beats come without gaps, so each one after a drop
+      // arrives fresh at the port.
+      "aborted_behind_held_rx": begin
+        gap_percent = 0;
+        first = stimulus::make_job(130, MODE_MMSE, 2, ANT_32, 2, 1, 1, 80, 0);
+        load(first, slot_a);
+        stim.clean_channel(first, slot_a);
+        void'(stim.rx_vector(first, slot_a, 0, 0, 1'b1, 1'b0));
+        void'(stim.rx_cut(first, slot_a, 0, 1, 1'b0));
+        raw_next = stim.random_vector();
+        exponent_next = stim.random_exponent('0);
+        stim.push_rx(raw_next[HalfAnt-1:0], 1'b1, 131, exponent_next, 1'b0);
+        wait_items(slot_a);
+        wait_drained();
+        wait_cycles(3);
+        abort_start(2'(1 << slot_a), 1'b0);
+        check_aborted(slot_a, 1'b1, 1, 1);
+        abort_end(2'(1 << slot_a));
+        for (int b = 0; b < 3; b++) begin
+          stim.push_rx({32{stim.next_random()}}, 1'b0, 130, 8'sd5, b == 2);
+        end
+        stim.push_rx(raw_next[MAX_ANT-1:HalfAnt], 1'b0, 131, '0, 1'b1);
+        wait_cycles(20);
+        check(!rx_tready && rx.tvalid && rx.tuser.tag == 8'd130,
+              "beat of the aborted job taken with no job loaded");
+        second = stimulus::make_job(131, MODE_MMSE, 2, ANT_64, 1, 1, 1, 84, 0);
+        load_accepted(second, slot_b);
+        saturations = stim.expect_rx(second, slot_b, 0, 0, raw_next, exponent_next);
+        stim.clean_channel(second, slot_b);
+        finish(slot_b, saturations, 0, 0);
+        gap_percent = 25;
+      end
+
+      // The same on the layer symbols, behind a first beat held in place of the last item
+      "aborted_behind_held_sym": begin
+        gap_percent = 0;
+        first = stimulus::make_job(132, MODE_DOWNLINK, 3, ANT_16, 3, 1, 1, 88, 0);
+        load(first, slot_a);
+        stim.clean_channel(first, slot_a);
+        for (int c = 0; c < 2; c++) begin
+          symbols = layer_vec_t'(stim.random_vector());
+          stim.push_sym(symbols, c == 0, 132, 1'b0);
+          stim.expect_sym(first, slot_a, 0, c, symbols);
+        end
+        symbols_next = layer_vec_t'(stim.random_vector());
+        stim.push_sym(symbols_next, 1'b1, 133, 1'b0);
+        stim.expect_sym(first, slot_a, 0, 2, '0);
+        wait_items(slot_a);
+        wait_drained();
+        wait_cycles(3);
+        abort_start(2'(1 << slot_a), 1'b0);
+        check_aborted(slot_a, 1'b1, 0, 1);
+        abort_end(2'(1 << slot_a));
+        for (int b = 0; b < 3; b++) begin
+          stim.push_sym(layer_vec_t'(stim.random_vector()), 1'b0, 132, b == 2);
+        end
+        symbols = layer_vec_t'(stim.random_vector());
+        stim.push_sym(symbols, 1'b0, 133, 1'b1);
+        second = stimulus::make_job(133, MODE_DOWNLINK, 3, ANT_16, 2, 1, 1, 92, 0);
+        load_accepted(second, slot_b);
+        stim.expect_sym(second, slot_b, 0, 0, symbols_next);
+        stim.expect_sym(second, slot_b, 0, 1, symbols);
+        stim.clean_channel(second, slot_b);
+        finish(slot_b, 0, 0, 0);
+        gap_percent = 25;
+      end
+
+      // Channel: beats without sof of a rejected descriptor's tag wait behind the held first
+      // beat of a job not yet accepted, and are dropped once that job is loaded
+      "rejected_behind_held_chan": begin
+        gap_percent = 0;
+        cancel(8'd136);
+        first = stimulus::make_job(134, MODE_MMSE, 2, ANT_64, 1, 1, 1, 96, 0);
+        load(first, slot_a);
+        saturations = stim.clean_uplink(first, slot_a);
+        bundle_exp  = stim.random_exponent('0);
+        stim.channel_column(first, slot_a, 0, 0, bundle_exp, 1'b1, 1'b0);
+        stim.channel_cut(first, slot_a, 0, 1, bundle_exp);
+        raw_next = stim.random_vector();
+        exponent_next = stim.random_exponent('0);
+        stim.push_chan(raw_next[HalfAnt-1:0], 1'b1, 135, exponent_next, 1'b0);
+        for (int b = 0; b < 2; b++) begin
+          stim.push_chan({32{stim.next_random()}}, 1'b0, 136, 8'sd7, b == 1);
+        end
+        stim.push_chan(raw_next[MAX_ANT-1:HalfAnt], 1'b0, 135, '0, 1'b1);
+        finish(slot_a, saturations, 1, 1);
+        second = stimulus::make_job(135, MODE_MMSE, 1, ANT_64, 1, 1, 1, 100, 0);
+        load_accepted(second, slot_b);
+        stim.expect_col(second, slot_b, 0, 0, raw_next, exponent_next);
+        saturations = stim.clean_uplink(second, slot_b);
+        finish(slot_b, saturations, 0, 0);
+        gap_percent = 25;
+      end
+
+      // Beats without sof of a cancelled tag inside a running job at full rate: between REs and
+      // among the beats dropped after a missing TLAST, where the cancelled beat's TLAST does not
+      // end the drop. None is data or counted.
+      "cancelled_inside_job_rx": begin
+        gap_percent   = 0;
+        ready_percent = 100;
+        cancel(8'd138);
+        first = stimulus::make_job(137, MODE_MMSE, 2, ANT_64, 2, 1, 2, 104, 0);
+        load(first, slot_a);
+        stim.clean_channel(first, slot_a);
+        saturations = stim.rx_vector(first, slot_a, 0, 0, 1'b1, 1'b0);
+        stim.push_rx({32{stim.next_random()}}, 1'b0, 138, '0, 1'b0);
+        saturations += stim.rx_vector(first, slot_a, 0, 1, 1'b0, 1'b0);
+        stim.push_rx({32{stim.next_random()}}, 1'b0, 137, '0, 1'b0);
+        stim.push_rx({32{stim.next_random()}}, 1'b0, 138, '0, 1'b1);
+        stim.push_rx({32{stim.next_random()}}, 1'b0, 137, '0, 1'b1);
+        saturations += stim.rx_vector(first, slot_a, 1, 0, 1'b0, 1'b0);
+        stim.push_rx({32{stim.next_random()}}, 1'b0, 138, '0, 1'b0);
+        saturations += stim.rx_vector(first, slot_a, 1, 1, 1'b0, 1'b1);
+        finish(slot_a, saturations, 1, 0);
+        ready_percent = 70;
+        gap_percent   = 25;
+      end
+
+      default: fail($sformatf("no case %s", name));
+    endcase
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -783,6 +1196,12 @@ module tb_ldg_ingress;
     wait_cycles(3);
     @(negedge clk);
     rst_n = 1'b1;
+
+    // One case of the stream rules alone
+    if ($value$plusargs("case=%s", only_case)) begin
+      run_case(only_case);
+      report();
+    end
 
     // A half-sent vector after reset is dropped
     stim.push_rx({32{32'h1234_5678}}, 1'b0, 10, '0, 1'b1);
@@ -1191,9 +1610,10 @@ module tb_ldg_ingress;
     stim.clean_channel(third, slot_c);
     finish(slot_c, 0, 0, 0);
 
-    // The first beat of a job not yet accepted, held when the current job ended, stays held
-    // over the abort of the current job, and the job is taken exactly once it is loaded. Beats
-    // of the aborted job dropped meanwhile leave the held beat's exponent alone.
+    // The first beat of a job not yet accepted, held when it cut the current job's last RE,
+    // stays held over the abort of the current job, and the job is taken exactly once it is
+    // loaded. The cut job counts the cut RE and one tag error. Beats of the aborted job dropped
+    // meanwhile leave the held beat's exponent alone.
     first = stimulus::make_job(70, MODE_MMSE, 2, ANT_32, 2, 1, 1, 210, 0);
     load(first, slot_a);
     stim.clean_channel(first, slot_a);
@@ -1215,7 +1635,7 @@ module tb_ldg_ingress;
     stim.stray_rx(70, 4);
     stim.stray_chan(70, 3);
     wait_drained();
-    check_aborted(slot_a, 1'b1, 1, 0);
+    check_aborted(slot_a, 1'b1, 1, 1);
     abort_end(2'(1 << slot_a));
     wait_cycles(2);
     check(!rx_tready, "received-vector stream ready while a start beat is held");
@@ -1269,8 +1689,8 @@ module tb_ldg_ingress;
 
     // As above, behind the held first beat of a job not yet accepted, with start beats of the
     // aborted job that carry another exponent. The held beat keeps its exponent. Once its job
-    // is loaded, the start beat left waiting cuts the job's only RE, and its own tag is
-    // cancelled, so it is dropped without a tag error.
+    // is loaded, the start beat left waiting cuts the job's only RE and ends the job with one
+    // tag error. Its own tag is cancelled, so it is then dropped without counting.
     gap_percent = 0;
     first = stimulus::make_job(82, MODE_MMSE, 2, ANT_32, 2, 1, 1, 250, 0);
     load(first, slot_a);
@@ -1289,7 +1709,7 @@ module tb_ldg_ingress;
     wait_cycles(3);
     abort_start(2'(1 << slot_a), 1'b0);
     for (int b = 0; b < 60; b++) stim.push_rx({32{stim.next_random()}}, 1'b1, 82, 8'sd12, 1'b0);
-    check_aborted(slot_a, 1'b1, 1, 0);
+    check_aborted(slot_a, 1'b1, 1, 1);
     abort_end(2'(1 << slot_a), 1'b1);
     waiting_beat = rx;
     kept = 1'b1;
@@ -1304,7 +1724,7 @@ module tb_ldg_ingress;
     saturations = stim.expect_rx(second, slot_b, 0, 0, raw_next, exponent_next);
     stim.push_rx({32{stim.next_random()}}, 1'b0, 83, 8'sd12, 1'b1);
     stim.clean_channel(second, slot_b);
-    finish(slot_b, saturations, 1, 0);
+    finish(slot_b, saturations, 1, 1);
     gap_percent = 25;
     third = stimulus::make_job(84, MODE_MMSE, 1, ANT_16, 2, 1, 1, 270, 0);
     load(third, slot_c);
@@ -1312,6 +1732,11 @@ module tb_ldg_ingress;
     stim.clean_channel(third, slot_c);
     finish(slot_c, saturations, 0, 0);
 
+    foreach (StreamCases[i]) run_case(StreamCases[i]);
+    report();
+  end
+
+  task automatic report();
     wait_cycles(10);
     check(stim.expected_res.size() == 0 && stim.expected_cols.size() == 0, "items left over");
     check(stim.rx_beats.size() == 0 && stim.chan_beats.size() == 0 && stim.sym_beats.size() == 0,
@@ -1324,7 +1749,7 @@ module tb_ldg_ingress;
       $display("FAIL");
       $fatal(1, "ingress: test failed");
     end
-  end
+  endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
