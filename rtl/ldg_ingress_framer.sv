@@ -3,8 +3,8 @@
 // beat is classified against the current and the next job of the stream. A start beat that
 // falls inside a started job ends it, and the beat is classified once the rest of the job has
 // been padded. An item leaves while its last beat is still on the stream, and that beat is
-// taken only with the item, so out_ready_i goes straight to in_ready_o. A beat of an aborted
-// job, and a beat without sof of a cancelled tag, is dropped without entering the framing.
+// taken only with the item, so out_ready_i goes straight to in_ready_o. Beats of aborted jobs,
+// and beats without sof of cancelled tags, are dropped without being counted.
 module ldg_ingress_framer
   import ldg_pkg::*;
 #(
