@@ -232,6 +232,13 @@ module tb_ldg_job_engine;
   bit b_hold;
   int ready_percent;
   int r_stop_beat;  // read beats from this one on are held
+  int w_stop_beat;  // write beats from this one on are held
+  bit ar_hold;
+  bit aw_hold;
+
+  // Cycles of the last RLAST and B handshakes
+  longint unsigned r_last_cycle;
+  longint unsigned b_cycle;
 
   logic m_ar_ready;
   logic m_r_valid;
@@ -302,12 +309,13 @@ module tb_ldg_job_engine;
         read_index_q.push_back(16'((axi_req.ar.addr - DescBase) >> 6));
       end
       if (m_r_valid && axi_req.r_ready) begin
+        if (m_r_last) r_last_cycle = cycle;
         rd_beat++;
         if (rd_beat == 8) begin
           rd_active = 1'b0;
         end
       end
-      m_ar_ready <= !rd_active && chance(ready_percent);
+      m_ar_ready <= !rd_active && !ar_hold && chance(ready_percent);
       if (m_r_valid && !axi_req.r_ready) begin
         // hold the beat
       end else if (rd_active && rd_beat < r_stop_beat && chance(ready_percent)) begin
@@ -370,12 +378,13 @@ module tb_ldg_job_engine;
         end
       end
       if (m_b_pending && !b_hold && axi_req.b_ready) begin
+        b_cycle   = cycle;
         b_pending = 1'b0;
         wr_active = 1'b0;
         check_record(wr_addr, wr_error);
       end
-      m_aw_ready  <= !wr_active && chance(ready_percent);
-      m_w_ready   <= wr_active && !b_pending && chance(ready_percent);
+      m_aw_ready  <= !wr_active && !aw_hold && chance(ready_percent);
+      m_w_ready   <= wr_active && !b_pending && wr_beat < w_stop_beat && chance(ready_percent);
       m_b_pending <= b_pending;
       m_b_resp    <= wr_error ? 2'b10 : 2'b00;
     end
@@ -545,7 +554,8 @@ module tb_ldg_job_engine;
 
   // A descriptor read that saw the ring stop before its last beat (ENABLE cleared, ABORT written
   // or the ring halted by a write error response) is discarded, so the engine loads no job from
-  // it. A stop in the cycle of the last beat is left open.
+  // it. A stop in the cycle of the last beat is left open. The read counts from the first cycle
+  // of ARVALID, because the engine cannot take the address back once it is offered.
   bit fetch_open;
   bit fetch_stopped;
   bit fetch_discarded;
@@ -647,7 +657,7 @@ module tb_ldg_job_engine;
         pending_left[slot] = 0;
       end
     end else begin
-      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+      if (axi_req.ar_valid && !fetch_open) begin
         fetch_open = 1'b1;
         fetch_stopped = 1'b0;
       end
@@ -1078,6 +1088,11 @@ module tb_ldg_job_engine;
     write_error_next = 1'b0;
     b_hold = 1'b0;
     r_stop_beat = 8;
+    w_stop_beat = 16;
+    ar_hold = 1'b0;
+    aw_hold = 1'b0;
+    r_last_cycle = 0;
+    b_cycle = 0;
     read_index_q.delete();
     done_hold = 1'b0;
     idle_hold = 1'b0;
@@ -2148,6 +2163,269 @@ module tb_ldg_job_engine;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Bursts held open through an abort
+  // ---------------------------------------------------------------------------
+
+  // Channel that the memory holds until release_channels: AR, the R beats from a given beat on,
+  // AW, the W beats from a given beat on, or B
+  typedef enum int {
+    HOLD_AR,
+    HOLD_R,
+    HOLD_AW,
+    HOLD_W,
+    HOLD_B
+  } hold_e;
+
+  // Past the units' own drain bound, so that only the held burst can keep ABORT_DONE back
+  localparam int unsigned HoldCycles = ABORT_DRAIN_CYCLES + 64;
+
+  task automatic hold_channel(hold_e hold, int beat);
+    case (hold)
+      HOLD_AR: ar_hold = 1'b1;
+      HOLD_R:  r_stop_beat = beat;
+      HOLD_AW: aw_hold = 1'b1;
+      HOLD_W:  w_stop_beat = beat;
+      default: b_hold = 1'b1;
+    endcase
+  endtask
+
+  task automatic release_channels();
+    ar_hold = 1'b0;
+    r_stop_beat = 8;
+    aw_hold = 1'b0;
+    w_stop_beat = 16;
+    b_hold = 1'b0;
+  endtask
+
+  function automatic bit hold_reached(hold_e hold, int beat);
+    case (hold)
+      HOLD_AR: return axi_req.ar_valid && !rd_active;
+      HOLD_R:  return rd_active && rd_beat == beat && !m_r_valid;
+      HOLD_AW: return axi_req.aw_valid && !wr_active;
+      HOLD_W:  return wr_active && wr_beat == beat && axi_req.w_valid && !m_w_ready;
+      default: return b_pending && axi_req.b_ready && !axi_rsp.b_valid;
+    endcase
+  endfunction
+
+  function automatic string hold_name(hold_e hold, int beat);
+    if (hold inside {HOLD_R, HOLD_W}) return $sformatf("%s beat %0d", hold.name(), beat);
+    return hold.name();
+  endfunction
+
+  task automatic wait_hold(hold_e hold, int beat, string what);
+    int unsigned waited;
+    bit reached;
+    waited  = 0;
+    reached = hold_reached(hold, beat);
+    while (!reached && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+      reached = hold_reached(hold, beat);
+    end
+    check(reached, $sformatf("%s: burst never reached its hold", what));
+  endtask
+
+  // At the end of the hold the units report idle and only the expected aborted records are
+  // missing, so the case really sits in the window. ABORT_DONE has not come, as software sees it.
+  task automatic check_held_abort(longint unsigned abort_cycle, int unrecorded, string what);
+    logic [31:0] rdata;
+    while (cycle < abort_cycle + longint'(HoldCycles)) @(posedge clk);
+    check(abort_idle && aborted_unrecorded == unrecorded, $sformatf(
+          "%s: units idle %0d with %0d aborted records missing at the end of the hold",
+          what,
+          abort_idle,
+          aborted_unrecorded
+          ));
+    check(aborts_done == 0, $sformatf("%s: ABORT_DONE with the burst held", what));
+    apb_read(REG_STATUS, rdata);
+    check(rdata[STATUS_ABORTING], $sformatf("%s: ABORTING clear with the burst held", what));
+    apb_read(REG_IRQ_STATUS, rdata);
+    check(!rdata[IRQ_ABORT_DONE], $sformatf("%s: IRQ_STATUS.ABORT_DONE with the burst held", what));
+  endtask
+
+  // The handshake that closes a burst (RLAST or B) after the given cycle
+  task automatic wait_close(bit read, longint unsigned after, string what,
+                            output longint unsigned close_cycle);
+    int unsigned waited;
+    waited = 0;
+    while ((read ? r_last_cycle : b_cycle) <= after && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    close_cycle = read ? r_last_cycle : b_cycle;
+    check(close_cycle > after, $sformatf("%s: burst not closed after its release", what));
+  endtask
+
+  // The burst is open in the cycle of its closing handshake, so ABORT_DONE comes one cycle later
+  // at the earliest and ABORTING reads clear from the cycle after that
+  task automatic check_abort_done_after(longint unsigned close_cycle, string what);
+    wait_abort_done(0);
+    check(abort_fall_cycle >= close_cycle + 2, $sformatf(
+          "%s: ABORTING clear from cycle %0d, last burst closed in cycle %0d",
+          what,
+          abort_fall_cycle,
+          close_cycle
+          ));
+  endtask
+
+  function automatic bit reads_are(int unsigned count, logic [15:0] first, logic [15:0] repeated);
+    if (read_index_q.size() != count) return 1'b0;
+    for (int unsigned i = 0; i + 2 < count; i++) begin
+      if (read_index_q[i] != first + 16'(i)) return 1'b0;
+    end
+    return read_index_q[count-2] == repeated && read_index_q[count-1] == repeated;
+  endfunction
+
+  // A descriptor read held by the memory while the abort drains. It is discarded after its last
+  // beat, ABORT_DONE follows that beat, and the same descriptor is read again and runs. With
+  // with_job, a job in flight is aborted too and its record is written during the hold.
+  task automatic test_abort_fetch_held(hold_e hold, int beat, bit with_job);
+    longint unsigned abort_cycle;
+    longint unsigned close_cycle;
+    int unsigned fetched;
+    string what;
+    what = $sformatf("descriptor read held at %s", hold_name(hold, beat));
+    reset_block();
+    setup_rings(8, 8);
+    done_hold = 1'b1;
+    if (with_job) begin
+      void'(post(random_desc(), ERR_NONE));
+      publish();
+      while (!job[0].valid) @(posedge clk);
+    end
+    hold_channel(hold, beat);
+    fetched = post(random_desc(), ERR_NONE);
+    publish();
+    wait_hold(hold, beat, what);
+
+    abort_write(32'h3);
+    abort_cycle = cycle;
+    check(jobs[0].aborted == with_job && !jobs[fetched].aborted, {what, ": aborted jobs"});
+    done_hold = 1'b0;
+    check_held_abort(abort_cycle, 0, what);
+    check(records_seen == (with_job ? 1 : 0), $sformatf(
+          "%s: %0d records during the hold", what, records_seen));
+
+    release_channels();
+    wait_close(1'b1, abort_cycle, what, close_cycle);
+    check_abort_done_after(close_cycle, what);
+    wait_records(fetched + 1);
+    check(reads_are(fetched + 2, 0, 16'(fetched)), $sformatf(
+          "%s: descriptor reads%s", what, read_list()));
+    expect_reg(REG_DESC_CONS, fetched + 1, $sformatf("%s: DESC_CONS", what));
+    expect_reg(REG_STATUS, 32'h0, $sformatf("%s: STATUS", what));
+  endtask
+
+  // The record write of a job that finished before the abort, held by the memory. No job is in
+  // flight, so the units are idle at once and ABORT_DONE waits for this record alone, which
+  // keeps status 0. A job after the abort runs normally.
+  task automatic test_abort_record_held(hold_e hold, int beat);
+    longint unsigned abort_cycle;
+    longint unsigned close_cycle;
+    int unsigned number;
+    string what;
+    what = $sformatf("finished job's record held at %s", hold_name(hold, beat));
+    reset_block();
+    setup_rings(8, 8);
+    number = post(random_desc(), ERR_NONE);
+    hold_channel(hold, beat);
+    publish();
+    wait_hold(hold, beat, what);
+    check(jobs[number].done_cycle != 0 && !job[0].valid, $sformatf(
+          "%s: record written before the job's done", what));
+
+    abort_write(32'h3);
+    abort_cycle = cycle;
+    check(!jobs[number].aborted, $sformatf("%s: finished job aborted", what));
+    check_held_abort(abort_cycle, 0, what);
+    check(records_seen == 0, $sformatf("%s: record complete during the hold", what));
+
+    release_channels();
+    wait_close(1'b0, abort_cycle, what, close_cycle);
+    check_abort_done_after(close_cycle, what);
+    expect_reg(REG_JOBS_DONE, 1, $sformatf("%s: JOBS_DONE", what));
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    wait_records(2);
+    expect_reg(REG_STATUS, 32'h0, $sformatf("%s: STATUS after the next job", what));
+  endtask
+
+  // The aborted job's own record, the last write of the abort, held by the memory once the
+  // units have drained
+  task automatic test_abort_last_record_held(hold_e hold, int beat);
+    longint unsigned abort_cycle;
+    longint unsigned close_cycle;
+    int unsigned number;
+    string what;
+    what = $sformatf("aborted job's record held at %s", hold_name(hold, beat));
+    reset_block();
+    setup_rings(8, 8);
+    done_hold = 1'b1;
+    number = post(random_desc(), ERR_NONE);
+    publish();
+    while (!job[0].valid) @(posedge clk);
+    hold_channel(hold, beat);
+
+    abort_write(32'h3);
+    abort_cycle = cycle;
+    check(jobs[number].aborted, $sformatf("%s: job in flight not aborted", what));
+    done_hold = 1'b0;
+    wait_hold(hold, beat, what);
+    check_held_abort(abort_cycle, 1, what);
+
+    release_channels();
+    wait_close(1'b0, abort_cycle, what, close_cycle);
+    check_abort_done_after(close_cycle, what);
+    check(records_seen == 1, $sformatf("%s: %0d records, expected 1", what, records_seen));
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    wait_records(2);
+    expect_reg(REG_STATUS, 32'h0, $sformatf("%s: STATUS after the next job", what));
+  endtask
+
+  // A finished job's record held at B and the next descriptor read held at a data beat, both
+  // open through the abort and released one after the other. ABORT_DONE follows the later one.
+  task automatic test_abort_both_held(bit read_last);
+    longint unsigned abort_cycle;
+    longint unsigned close_cycle;
+    int unsigned first;
+    int unsigned fetched;
+    string what;
+    what = read_last ? "record released before the read" : "read released before the record";
+    reset_block();
+    setup_rings(8, 8);
+    first = post(random_desc(), ERR_NONE);
+    hold_channel(HOLD_B, 0);
+    publish();
+    wait_hold(HOLD_B, 0, what);
+    hold_channel(HOLD_R, 4);
+    fetched = post(random_desc(), ERR_NONE);
+    publish();
+    wait_hold(HOLD_R, 4, what);
+
+    abort_write(32'h3);
+    abort_cycle = cycle;
+    check(!jobs[first].aborted && !jobs[fetched].aborted, $sformatf("%s: jobs aborted", what));
+    check_held_abort(abort_cycle, 0, what);
+
+    if (read_last) begin
+      b_hold = 1'b0;
+      wait_close(1'b0, abort_cycle, what, close_cycle);
+    end else begin
+      r_stop_beat = 8;
+      wait_close(1'b1, abort_cycle, what, close_cycle);
+    end
+    repeat (HoldCycles / 4) @(posedge clk);
+    check(aborts_done == 0, $sformatf("%s: ABORT_DONE with one burst still held", what));
+    release_channels();
+    wait_close(read_last, abort_cycle, what, close_cycle);
+    check_abort_done_after(close_cycle, what);
+    wait_records(2);
+    check(reads_are(3, 0, 16'(fetched)), $sformatf("%s: descriptor reads%s", what, read_list()));
+    expect_reg(REG_STATUS, 32'h0, $sformatf("%s: STATUS", what));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -2159,6 +2437,9 @@ module tb_ldg_job_engine;
     done_hold = 1'b0;
     b_hold = 1'b0;
     r_stop_beat = 8;
+    w_stop_beat = 16;
+    ar_hold = 1'b0;
+    aw_hold = 1'b0;
     read_error_beat = -1;
     write_error_next = 1'b0;
     apb_idle();
@@ -2229,6 +2510,38 @@ module tb_ldg_job_engine;
     test_abort_reset();
     $display("engine: reset in mid-traffic");
     test_reset_mid_traffic();
+    $display("engine: abort with a descriptor read held at AR");
+    test_abort_fetch_held(HOLD_AR, 0, 1'b0);
+    $display("engine: abort with a descriptor read held before its first beat");
+    test_abort_fetch_held(HOLD_R, 0, 1'b0);
+    $display("engine: abort with a descriptor read held at RLAST");
+    test_abort_fetch_held(HOLD_R, 7, 1'b0);
+    $display("engine: abort of a job, descriptor read held at AR");
+    test_abort_fetch_held(HOLD_AR, 0, 1'b1);
+    $display("engine: abort of a job, descriptor read held mid-burst");
+    test_abort_fetch_held(HOLD_R, 3, 1'b1);
+    $display("engine: abort of a job, descriptor read held at RLAST");
+    test_abort_fetch_held(HOLD_R, 7, 1'b1);
+    $display("engine: abort with a finished job's record held at AW");
+    test_abort_record_held(HOLD_AW, 0);
+    $display("engine: abort with a finished job's record held before its first W beat");
+    test_abort_record_held(HOLD_W, 0);
+    $display("engine: abort with a finished job's record held mid-burst");
+    test_abort_record_held(HOLD_W, 9);
+    $display("engine: abort with a finished job's record held at WLAST");
+    test_abort_record_held(HOLD_W, 15);
+    $display("engine: abort with a finished job's record held at B");
+    test_abort_record_held(HOLD_B, 0);
+    $display("engine: aborted job's record held at AW");
+    test_abort_last_record_held(HOLD_AW, 0);
+    $display("engine: aborted job's record held mid-burst");
+    test_abort_last_record_held(HOLD_W, 6);
+    $display("engine: aborted job's record held at B");
+    test_abort_last_record_held(HOLD_B, 0);
+    $display("engine: abort with a record and a read held, the read released last");
+    test_abort_both_held(1'b1);
+    $display("engine: abort with a record and a read held, the record released last");
+    test_abort_both_held(1'b0);
 
     repeat (20) @(posedge clk);
     check(record_order_q.size() == 0, $sformatf("%0d records missing", record_order_q.size()));
