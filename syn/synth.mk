@@ -4,9 +4,8 @@
 MACRO_NAMES := $(filter-out ldg_%,$(basename $(notdir $(shell cat rtl/macros.f))))
 
 SYNTH_DIR = $(abspath $(BUILD_DIR))/synth
-SYNTH_LANE_PARTS := u_tags $(foreach slice,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14,\
-  gen_column_slice[$(slice)].u_column_store) u_rx_queue u_column_delay u_vector_delay u_dot \
-  u_entry_delay u_symbol_store u_z_store u_z_delay u_update u_resid u_post u_result
+SYNTH_LANE_PARTS := u_tags u_tables u_stores u_rx_queue u_vector_delay u_dot u_update u_resid \
+  u_post u_result
 SYNTH_TOP_UNITS := u_reset_sync u_job_engine u_ingress u_chan_buf u_dispatch \
   $(foreach lane,0 1 2 3 4 5 6 7,gen_lanes[$(lane)].u_lane) u_reorder u_out
 
