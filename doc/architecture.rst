@@ -74,10 +74,12 @@ Units
      - admission, lane and quarter choice, preprocessing allocation,
        sequence numbers and reorder credits, one pass per lane per cycle
    * - lane (x8)
-     - ``ldg_lane``, ``ldg_lane_tags``, ``ldg_lane_dot``,
-       ``ldg_lane_update``, ``ldg_lane_resid``, ``ldg_lane_post``,
-       ``ldg_lane_result``, ``ldg_recip`` (two), ``ldg_lane_rx_queue``,
-       ``ldg_lane_fifo``, ``ldg_lane_fifo_ptr``, ``ldg_lane_delay``
+     - ``ldg_lane``, ``ldg_lane_tags``, ``ldg_lane_tables`` (fill row,
+       layer tables, table write-back), ``ldg_lane_stores`` (column,
+       symbol and z stores), ``ldg_lane_dot``, ``ldg_lane_update``,
+       ``ldg_lane_resid``, ``ldg_lane_post``, ``ldg_lane_result``,
+       ``ldg_recip`` (two), ``ldg_lane_rx_queue``, ``ldg_lane_fifo``,
+       ``ldg_lane_fifo_ptr``, ``ldg_lane_delay``
      - rx queue, column store and layer tables, inner product, coordinate
        update and projection, residual update, preprocessing post-path,
        z/v/s store, result FIFO
