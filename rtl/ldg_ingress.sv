@@ -95,9 +95,18 @@ module ldg_ingress
   logic sym_cancelled;
   logic chan_cancelled;
 
-  assign rx_cancelled   = cancelled_d[rx_i.tuser.tag];
-  assign sym_cancelled  = cancelled_d[sym_i.tuser.tag];
-  assign chan_cancelled = cancelled_d[chan_i.tuser.tag];
+  // The framers gate an item's valid with these look-ups. Each one selects from cancelled_q and
+  // adds this cycle's cancel and uncancel by a compare beside the select, which gives the value
+  // of cancelled_d with a register output on every data input of the 256-way select.
+  assign rx_cancelled = (cancelled_q[rx_i.tuser.tag] ||
+                         (cancel_valid_i && cancel_tag_i == rx_i.tuser.tag)) &&
+      !(uncancel_valid_i && uncancel_tag_i == rx_i.tuser.tag);
+  assign sym_cancelled = (cancelled_q[sym_i.tuser.tag] ||
+                          (cancel_valid_i && cancel_tag_i == sym_i.tuser.tag)) &&
+      !(uncancel_valid_i && uncancel_tag_i == sym_i.tuser.tag);
+  assign chan_cancelled = (cancelled_q[chan_i.tuser.tag] ||
+                           (cancel_valid_i && cancel_tag_i == chan_i.tuser.tag)) &&
+      !(uncancel_valid_i && uncancel_tag_i == chan_i.tuser.tag);
 
   always_comb begin
     rx_drop   = 1'b0;
@@ -715,6 +724,13 @@ module ldg_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(rx_taken && rx_drop) && !(sym_taken && sym_drop) && !(chan_taken && chan_drop))
   else $error("ldg_ingress: beat of an aborted job taken into the framing");
+
+  // Nor do beats without sof of cancelled tags, here looked up in the next-state vector
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(rx_taken && !rx_i.tuser.sof && cancelled_d[rx_i.tuser.tag]) &&
+      !(sym_taken && !sym_i.tuser.sof && cancelled_d[sym_i.tuser.tag]) &&
+      !(chan_taken && !chan_i.tuser.sof && cancelled_d[chan_i.tuser.tag]))
+  else $error("ldg_ingress: beat of a cancelled tag taken into the framing");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_job_end && sym_job_end))
   else $error("ldg_ingress: two RE jobs ended together");

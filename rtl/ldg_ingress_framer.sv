@@ -3,8 +3,9 @@
 // beat is classified against the current and the next job of the stream. A start beat that
 // falls inside a started job ends it, and the beat is classified once the rest of the job has
 // been padded. An item leaves while its last beat is still on the stream, and that beat is
-// taken only with the item, so out_ready_i goes straight to in_ready_o. Beats of aborted jobs,
-// and beats without sof of cancelled tags, are dropped without being counted.
+// taken with the item, or discarded in its place if its tag is cancelled, so out_ready_i goes
+// straight to in_ready_o. Beats of aborted jobs, and beats without sof of cancelled tags, are
+// dropped without being counted.
 module ldg_ingress_framer
   import ldg_pkg::*;
 #(
@@ -116,9 +117,9 @@ module ldg_ingress_framer
   logic drop;
   logic cancel_q;
   logic cancel_drop;
-  logic recheck_q;
   logic skip;
   logic port_beat;
+  logic cancelled_beat;
   logic in_fire;
   logic discard;
 
@@ -159,26 +160,12 @@ module ldg_ingress_framer
 
   assign cancel_drop = cancel_q && job_valid_i && !uncancel_i;
 
-  // After a cancelled drop the next beat waits one cycle at the port, so that a run of
-  // cancelled beats is dropped whole. A cancelled beat that arrives without waiting, as the
-  // beat that completes an item, is still taken as data, because dropping it there would put
-  // the tag look-up in series with out_valid_o.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      recheck_q <= 1'b0;
-    end else begin
-      recheck_q <= cancel_drop || (recheck_q && !(in_valid_i && !in_ready_o));
-    end
-  end
-
   assign skip = drop || cancel_drop;
-  assign port_beat = in_valid_i && !skip && !recheck_q;
+  assign port_beat = in_valid_i && !skip;
 
   always_comb begin
     if (skip) begin
       in_ready_o = 1'b1;
-    end else if (recheck_q) begin
-      in_ready_o = 1'b0;
     end else if (port_item && job_valid_i) begin
       in_ready_o = out_ready_i;
     end else begin
@@ -188,8 +175,12 @@ module ldg_ingress_framer
 
   assign in_fire = in_valid_i && in_ready_o && !skip;
 
-  // A cancelled beat taken where it completes no item is dropped here
-  assign discard = in_fire && !port_item && !in_sof_i && in_cancelled_i;
+  // A cancelled beat that arrives fresh is discarded wherever it is taken. Where it would
+  // complete an item, it holds the item back and is still taken with out_ready_i, so the tag
+  // look-up reaches out_valid_o but never in_ready_o. If the sink is not ready, the beat waits
+  // and the registered match drops it in the next cycle.
+  assign cancelled_beat = !in_sof_i && in_cancelled_i;
+  assign discard = in_fire && cancelled_beat;
   assign in_taken_o = in_fire && !discard;
 
   // Item side
@@ -207,7 +198,7 @@ module ldg_ingress_framer
     if (pad_q != PAD_NONE) begin
       out_valid_o = 1'b1;
     end else if (TWO_BEATS && hold_q == HOLD_BEAT0) begin
-      out_valid_o = hold_last_q || port_beat;
+      out_valid_o = hold_last_q || (port_beat && !cancelled_beat);
       item_real   = 1'b1;
       item_cut    = hold_last_q || in_sof_i;
       item_tlast  = hold_last_q || in_last_i;
@@ -219,7 +210,7 @@ module ldg_ingress_framer
       item_tlast = hold_last_q;
       out_data_o[DATA_W-1:0] = hold_data_q;
     end else if (!TWO_BEATS && port_item) begin
-      out_valid_o = port_beat && !in_sof_i;
+      out_valid_o = port_beat && !in_sof_i && !in_cancelled_i;
       item_real = 1'b1;
       item_tlast = in_last_i;
       out_data_o[DATA_W-1:0] = in_data_i;
@@ -488,6 +479,11 @@ module ldg_ingress_framer
         in_valid_i && in_ready_o)
     else $error("ldg_ingress_framer: item left without taking its last beat");
   end
+
+  // A beat taken where it completes an item either leaves with the item or is discarded
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_fire && port_item && !in_sof_i |-> out_fire != discard)
+  else $error("ldg_ingress_framer: beat taken at the end of an item neither sent nor discarded");
 `endif
 
 endmodule

@@ -792,7 +792,7 @@ module tb_ldg_ingress;
   // Start beats inside a job and beats of cancelled tags
   // ---------------------------------------------------------------------------
 
-  localparam string StreamCases[14] = '{
+  localparam string StreamCases[17] = '{
       "late_next_cut_rx",
       "late_next_reused_tag_rx",
       "late_next_sym",
@@ -806,7 +806,10 @@ module tb_ldg_ingress;
       "aborted_behind_held_rx",
       "aborted_behind_held_sym",
       "rejected_behind_held_chan",
-      "cancelled_inside_job_rx"
+      "cancelled_inside_job_rx",
+      "cancelled_completes_rx",
+      "cancelled_completes_chan",
+      "cancelled_completes_sym"
   };
 
   string only_case;
@@ -823,6 +826,8 @@ module tb_ldg_ingress;
     exp_t bundle_exp;
     layer_vec_t symbols;
     layer_vec_t symbols_next;
+    column_t raw;
+    exp_t exponent;
 
     $display("ingress: case %s", name);
     case (name)
@@ -1150,6 +1155,89 @@ module tb_ldg_ingress;
         stim.push_rx({32{stim.next_random()}}, 1'b0, 138, '0, 1'b0);
         saturations += stim.rx_vector(first, slot_a, 1, 1, 1'b0, 1'b1);
         finish(slot_a, saturations, 1, 0);
+        ready_percent = 70;
+        gap_percent   = 25;
+      end
+
+      // At full rate a run of two beats without sof of a cancelled tag comes right after the
+      // first beat of RE 1, where the first of them would complete the RE. Both are dropped,
+      // and RE 1 is completed by its own second beat with the exponent of its first. RE 2 gets
+      // one such beat while the sink is not ready, so that it waits at the port with no RE
+      // offered and is then dropped, and RE 2 is offered once its own second beat arrives.
+      "cancelled_completes_rx": begin
+        gap_percent   = 0;
+        ready_percent = 100;
+        cancel(8'd141);
+        first = stimulus::make_job(140, MODE_MMSE, 2, ANT_64, 3, 1, 1, 108, 0);
+        load(first, slot_a);
+        stim.clean_channel(first, slot_a);
+        saturations = stim.rx_vector(first, slot_a, 0, 0, 1'b1, 1'b0);
+        raw = stim.random_vector();
+        exponent = stim.random_exponent('0);
+        stim.push_rx(raw[HalfAnt-1:0], 1'b0, 140, exponent, 1'b0);
+        stim.push_rx({32{stim.next_random()}}, 1'b0, 141, exponent + 8'sd9, 1'b0);
+        stim.push_rx({32{stim.next_random()}}, 1'b0, 141, exponent - 8'sd9, 1'b1);
+        stim.push_rx(raw[MAX_ANT-1:HalfAnt], 1'b0, 140, '0, 1'b0);
+        saturations += stim.expect_rx(first, slot_a, 0, 1, raw, exponent);
+        wait_items(slot_a);
+        ready_percent = 0;
+        raw = stim.random_vector();
+        exponent = stim.random_exponent('0);
+        stim.push_rx(raw[HalfAnt-1:0], 1'b0, 140, exponent, 1'b0);
+        stim.push_rx({32{stim.next_random()}}, 1'b0, 141, exponent + 8'sd9, 1'b0);
+        stim.push_rx(raw[MAX_ANT-1:HalfAnt], 1'b0, 140, '0, 1'b1);
+        saturations += stim.expect_rx(first, slot_a, 0, 2, raw, exponent);
+        wait_cycles(12);
+        check(
+            stim.rx_beats.size() == 0 && rx.tvalid && rx.tuser.tag == 8'd140 && rx.tlast &&
+                re_valid && re.subcarrier == 2,
+            "RE 2 not offered with its own second beat while the sink is not ready");
+        ready_percent = 100;
+        finish(slot_a, saturations, 0, 0);
+        ready_percent = 70;
+        gap_percent   = 25;
+      end
+
+      // Channel: the cancelled beat comes right after the first beat of column 0 of bundle 1,
+      // whose exponent is the bundle's
+      "cancelled_completes_chan": begin
+        gap_percent   = 0;
+        ready_percent = 100;
+        cancel(8'd143);
+        first = stimulus::make_job(142, MODE_MMSE, 2, ANT_64, 1, 2, 1, 112, 0);
+        load(first, slot_a);
+        saturations = stim.clean_uplink(first, slot_a);
+        bundle_exp  = stim.random_exponent('0);
+        stim.channel_column(first, slot_a, 0, 0, bundle_exp, 1'b1, 1'b0);
+        stim.channel_column(first, slot_a, 0, 1, bundle_exp, 1'b0, 1'b1);
+        bundle_exp = stim.random_exponent('0);
+        raw = stim.random_vector();
+        stim.push_chan(raw[HalfAnt-1:0], 1'b0, 142, bundle_exp, 1'b0);
+        stim.push_chan({32{stim.next_random()}}, 1'b0, 143, bundle_exp + 8'sd5, 1'b1);
+        stim.push_chan(raw[MAX_ANT-1:HalfAnt], 1'b0, 142, '0, 1'b0);
+        stim.expect_col(first, slot_a, 1, 0, raw, bundle_exp);
+        stim.channel_column(first, slot_a, 1, 1, bundle_exp, 1'b0, 1'b1);
+        finish(slot_a, saturations, 0, 0);
+        ready_percent = 70;
+        gap_percent   = 25;
+      end
+
+      // Layer symbols: the cancelled beat comes in place of item 2 of four, right after item 1
+      // left from the port
+      "cancelled_completes_sym": begin
+        gap_percent   = 0;
+        ready_percent = 100;
+        cancel(8'd145);
+        first = stimulus::make_job(144, MODE_DOWNLINK, 6, ANT_32, 4, 1, 1, 116, 0);
+        load(first, slot_a);
+        stim.clean_channel(first, slot_a);
+        for (int c = 0; c < 4; c++) begin
+          if (c == 2) stim.push_sym(layer_vec_t'(stim.random_vector()), 1'b0, 145, 1'b0);
+          symbols = layer_vec_t'(stim.random_vector());
+          stim.push_sym(symbols, c == 0, 144, c == 3);
+          stim.expect_sym(first, slot_a, 0, c, symbols);
+        end
+        finish(slot_a, 0, 0, 0);
         ready_percent = 70;
         gap_percent   = 25;
       end
