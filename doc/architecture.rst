@@ -982,6 +982,18 @@ engine cancels an aborted job's tag when it clears the job's valid bit, and
 after the abort the cancellation drops the job's late beats in front of the
 next job.
 
+A beat without a start-of-job flag whose tag is cancelled is dropped the
+same way when it waits at the port. When it arrives where it would
+complete an item, the framer holds the item's valid low instead, and the
+beat is taken and discarded if the sink is ready, or dropped by the
+registered match in the next cycle. The look-up of the cancelled bit (an
+8-bit select, with this cycle's cancel and uncancel compared apart) is
+then in series with the item valid, but never with TREADY, because neither
+the dispatcher's ``re_ready`` nor the channel buffer's column ready depends
+on the valid. A start beat held over an abort is dropped only if its tag is
+an aborted job's, so it is taken when the next descriptor reuses a
+cancelled tag.
+
 Output side
 -----------
 
