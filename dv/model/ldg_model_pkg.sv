@@ -246,8 +246,8 @@ package ldg_model_pkg;
       foreach (order[n]) begin
         j = order[n];
         framing_of(j, stream, item_beats, packet_items, packets);
-        // Only the next accepted job can be loaded while this one runs, so a later job on the
-        // same stream never cuts it
+        // While a job waits for its first beat, only the next job in descriptor order can have
+        // been accepted, so only its first beat completes the waiting job
         next_tag = -1;
         foreach (accepted[m]) if (accepted[m] == j) rank = m;
         if (rank + 1 < accepted.size() && uses_stream(accepted[rank+1], stream)) begin
@@ -255,7 +255,8 @@ package ldg_model_pkg;
         end
         item_base[stream][j] = items[stream].size();
 
-        // Drop up to the job's first beat
+        // Drop up to the job's first beat. A start beat held by the previous job's cut is the
+        // first one looked at here.
         found = 1'b0;
         while (position < beats[stream].size()) begin
           beat = beats[stream][position];
@@ -291,14 +292,21 @@ package ldg_model_pkg;
             end
             beat = beats[stream][position];
 
-            // The next job's first beat is held and ends the job, and an item it cuts is padded
-            if (beat.user.sof && int'(beat.user.tag) == next_tag) begin
+            // Any later start beat ends the job whatever its tag and is left for the next job's
+            // wait. An item it cuts is padded.
+            if (beat.user.sof && (packet != 0 || k != 0)) begin
               if (k % item_beats != 0) begin
                 items[stream].push_back(item);
                 framing_errors[j]++;
               end
               cut = 1'b1;
               break;
+            end
+
+            // A beat of a cancelled tag is never data
+            if (cancelled[beat.user.tag]) begin
+              position++;
+              continue;
             end
 
             if (k % item_beats == 0) begin
@@ -331,17 +339,18 @@ package ldg_model_pkg;
               framing_errors[j]++;
             end
 
-            // Missing TLAST elsewhere drops beats up to the next TLAST or the next job's first beat
+            // Missing TLAST elsewhere drops beats up to the next TLAST or start beat. Beats of a
+            // cancelled tag are dropped without being counted.
             if (k == packet_items * item_beats - 1 && !beat.last && packet < packets - 1) begin
               dropped = 0;
               while (position < beats[stream].size()) begin
-                if (beats[stream][position].user.sof &&
-                    int'(beats[stream][position].user.tag) == next_tag) begin
+                if (beats[stream][position].user.sof) begin
                   cut = 1'b1;
                   break;
                 end
-                dropped++;
                 position++;
+                if (cancelled[beats[stream][position-1].user.tag]) continue;
+                dropped++;
                 if (beats[stream][position-1].last) break;
               end
               framing_errors[j] += (dropped + item_beats - 1) / item_beats;
@@ -350,7 +359,7 @@ package ldg_model_pkg;
           end
         end
 
-        // A job cut by the next job's first beat is completed with zeros and counts one tag error
+        // A job cut by a start beat is completed with zeros and counts one tag error
         if (cut) begin
           tag_flag[j] = 1'b1;
           tag_errors[j]++;
