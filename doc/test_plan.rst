@@ -413,6 +413,150 @@ is the job's last, so no whole RE or column is left to fill, and the job
 still counts one tag error besides the framing error of the cut item. All
 seven cases pass.
 
+Start beats inside a job and held first beats
+---------------------------------------------
+
+A beat with sof set is never taken as data. Once a job has taken its first
+beat, any later start beat ends the job's input whatever its tag, and the
+job is completed with zeros, counts exactly one tag error and counts one
+framing error if the beat cuts an item (interface specification, Errors).
+The beat is then held as the first beat of the next job on the stream. Once
+that job's descriptor is accepted, the beat is taken if its tag is the
+job's, dropped silently if its tag is cancelled and otherwise dropped into
+that job's tag_errors. A beat without sof of a cancelled tag is dropped
+silently wherever it arrives, so a beat of an aborted job never becomes data
+of the job behind it.
+
+Two testbench features reach these corners. The knob ``late_desc`` holds
+back the descriptors from a given position until a given beat has been
+offered at its port for a given number of cycles (200 in these cases), so
+the beat arrives before its descriptor is accepted. An epoch that follows an abort can carry the last
+beats of the previous epoch's stream into its model (the case line
+``carry``), so a first beat offered before the abort and held over it is
+checked against the jobs after the abort. The testbench then checks that
+this beat was offered by the abort's edge. Every output beat, every record
+and the cycle count are checked as in any other case. The testbench also
+checks that the model's record of the cut job shows status 0, flag bit 1,
+one tag error and the framing errors of the table, and that the record of
+the job after it shows the tag errors of the table, so a stimulus that
+misses its corner fails. In the cases held over an abort the cut job is
+aborted, and its record is checked within the abort bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - case
+     - stimulus
+     - framing errors of the cut job
+     - tag errors of the next job
+   * - ``tag_next_job_late_mid_rx``
+     - job 1's first received-vector beat in place of the second beat of
+       RE 7 of job 0's 12, with job 1's descriptor posted 200 cycles after
+       the beat is offered
+     - 1
+     - 0
+   * - ``tag_next_job_late_last_re``
+     - the same in place of the second beat of job 0's last RE
+     - 1
+     - 0
+   * - ``tag_next_job_late_last_column``
+     - downlink job 1's first channel beat in place of the second beat of
+       uplink job 0's last column, descriptor posted late
+     - 1
+     - 0
+   * - ``tag_next_job_late_last_sym``
+     - downlink job 1's first layer-symbol beat in place of downlink job 0's
+       last RE, descriptor posted late. A layer-symbol item is one beat, so
+       the beat cannot cut an item on this stream
+     - 0
+     - 0
+   * - ``tag_other_mid_rx``
+     - a start beat of tag 0x5A between the two beats of job 0's RE 7, then
+       the rest of job 0 and job 1, with both descriptors accepted first.
+       The rest of job 0 is dropped while job 1 waits
+     - 1
+     - 1
+   * - ``tag_other_rx_boundary``
+     - the same after job 0's RE 3
+     - 0
+     - 1
+   * - ``tag_other_last_re``
+     - the same between the two beats of job 0's last RE
+     - 1
+     - 1
+   * - ``tag_other_late_last_re``
+     - as ``tag_other_last_re``, with job 1's descriptor posted 200 cycles
+       after the start beat is offered
+     - 1
+     - 1
+   * - ``tag_cancelled_mid_rx``
+     - a start beat with the tag of a rejected descriptor (index 1, K = 0)
+       between the two beats of job 0's RE 7. The next job is job 2,
+       fetched after RESTART
+     - 1
+     - 0
+   * - ``tag_other_mid_chan``
+     - a start beat of tag 0x5A between the two beats of column 1 of bundle
+       1 of uplink job 0's three, job 1 downlink
+     - 1
+     - 1
+   * - ``tag_other_last_column``
+     - the same in uplink job 0's last column
+     - 1
+     - 1
+   * - ``tag_other_mid_sym``
+     - a start beat of tag 0x5A after downlink job 0's RE 2. No item is cut
+       on this stream
+     - 0
+     - 1
+   * - ``tag_other_last_sym``
+     - the same ahead of downlink job 0's last RE, which follows it and is
+       dropped
+     - 0
+     - 1
+   * - ``tag_held_abort_rx``
+     - job 1's first received-vector beat in place of the second beat of
+       job 0's last RE, before job 1's descriptor is posted. The abort is
+       written 40 cycles after job 0's last beat is taken, and the missing
+       beat of job 0 is sent after ABORT_DONE, with job 1's descriptor.
+       A source that keeps each stream in order never sends a beat of job 0
+       after job 1's first beat, but the case still runs, because the
+       interface drops such a beat wherever it arrives
+     - 1
+     - 0
+   * - ``tag_held_abort_before_rx``
+     - as ``tag_held_abort_rx``, with job 0's beat sent right behind the
+       first beat, so it waits at the port through the abort
+     - 1
+     - 0
+   * - ``tag_held_abort_mid_rx``
+     - as ``tag_held_abort_rx``, with the cut in RE 7 and three beats of job
+       0 sent after ABORT_DONE
+     - 1
+     - 0
+   * - ``tag_held_abort_chan``
+     - downlink job 1's first channel beat in place of the second beat of
+       uplink job 0's last column, the missing beat sent after ABORT_DONE
+     - 1
+     - 0
+   * - ``tag_held_abort_sym``
+     - downlink job 1's first layer-symbol beat in place of downlink job 0's
+       last RE, which is sent after ABORT_DONE
+     - 0
+     - 0
+
+The 18 cases are in the ``ci`` group. On the current RTL only
+``tag_held_abort_before_rx`` passes. The other 17 fail and are listed in
+``dv/top/known_failing.txt``, each with the difference seen. A start beat
+of another tag inside a job is counted on the cut job instead of the next
+one, a cut in a job's last item leaves the cut job without its tag error,
+and the beat of the aborted job behind a held first beat becomes the held
+job's second beat. A first beat that cuts a job inside an item before its
+descriptor is accepted, a start beat of a cancelled tag inside a job, and a
+first layer-symbol beat that replaces a job's last RE before its descriptor
+is accepted all hang the block until the watchdog ends the case.
+
 Downlink saturation
 -------------------
 

@@ -47,8 +47,28 @@ COMMITTED = {
     "tag_next_job_last_column",
     "tag_next_job_mid_sym",
     "tag_next_job_mid_chan",
+    "tag_next_job_late_mid_rx",
+    "tag_next_job_late_last_re",
+    "tag_next_job_late_last_column",
+    "tag_next_job_late_last_sym",
+    "tag_other_mid_rx",
+    "tag_other_rx_boundary",
+    "tag_other_last_re",
+    "tag_other_late_last_re",
+    "tag_cancelled_mid_rx",
+    "tag_other_mid_chan",
+    "tag_other_last_column",
+    "tag_other_mid_sym",
+    "tag_other_last_sym",
+    "tag_held_abort_rx",
+    "tag_held_abort_before_rx",
+    "tag_held_abort_mid_rx",
+    "tag_held_abort_chan",
+    "tag_held_abort_sym",
     "down_saturation",
 }
+
+STREAM_INDEX = {"rx": 0, "chan": 1, "sym": 2}
 
 DEFAULT_KNOBS = {"rx_gap": 10, "chan_gap": 10, "sym_gap": 10, "llr_bp": 10, "pre_bp": 10, "axi_latency": 4}
 
@@ -947,6 +967,236 @@ def tag_next_job_mid_chan(name):
         lambda rng, index: uplink(rng, index, layers=4, iterations=2, bundle_size=2, bundle_count=3, symbols=2),
         lambda rng, index: downlink(rng, index, layers=3, iterations=2, bundle_size=2, bundle_count=2, symbols=2),
         11, 1)
+
+
+def uplink_12(rng, index, **fields):
+    """Twelve REs of two symbols in two bundles, 24 received-vector beats"""
+    return uplink(rng, index, layers=4, iterations=2, bundle_size=3, bundle_count=2, symbols=2, **fields)
+
+
+def uplink_small(rng, index, **fields):
+    fields.setdefault("first_bundle", 2)
+    return uplink(rng, index, layers=3, iterations=2, bundle_size=2, bundle_count=2, symbols=2, **fields)
+
+
+def uplink_chan_24(rng, index, **fields):
+    """Three bundles of four columns, 24 channel beats"""
+    return uplink(rng, index, layers=4, iterations=2, bundle_size=2, bundle_count=3, symbols=2, **fields)
+
+
+def downlink_12(rng, index, **fields):
+    return downlink(rng, index, layers=4, iterations=2, bundle_size=3, bundle_count=2, symbols=2, **fields)
+
+
+def downlink_small(rng, index, **fields):
+    fields.setdefault("first_bundle", 146)
+    return downlink(rng, index, layers=3, iterations=2, bundle_size=2, bundle_count=2, symbols=2, **fields)
+
+
+def start_beat(stream, tag, rng):
+    """A start-of-job beat that belongs to no job of the case"""
+    return Beat(stream, -1, 1, tag, 0, 0, int(rng.integers(0, 2**62)))
+
+
+def late_next_job_case(name, stream, first, second, keep, cut_framing):
+    """As next_job_cut_case, but job 1's descriptor is posted only 200 cycles after its first beat
+    has reached the port, so the beat that cuts job 0 waits for a descriptor not yet accepted"""
+    result = new_case(name, "ci", cut_job=0, cut_framing=cut_framing, next_job=1)
+    rng = rng_of(name)
+    epoch = Epoch()
+    job = first(rng, 0)
+    epoch.add(job, rng)
+    epoch.add(second(rng, 1), rng)
+    cut_by_next_job(epoch, stream, job, keep)
+    held = [n for n, beat in enumerate(epoch.beats[stream]) if beat.job == 1][0]
+    result.knobs.update(late_desc=1, late_desc_stream=STREAM_INDEX[stream], late_desc_beat=held,
+                        late_desc_delay=200)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def tag_next_job_late_mid_rx(name):
+    """Job 1's first received-vector beat in place of the second beat of job 0's RE 7, before job 1's
+    descriptor is posted"""
+    return late_next_job_case(name, "rx", uplink_12, uplink_small, 15, 1)
+
+
+@case()
+def tag_next_job_late_last_re(name):
+    """Job 1's first received-vector beat in place of the second beat of job 0's last RE, before job
+    1's descriptor is posted"""
+    return late_next_job_case(name, "rx", uplink_12, uplink_small, 23, 1)
+
+
+@case()
+def tag_next_job_late_last_column(name):
+    """Downlink job 1's first channel beat in place of the second beat of uplink job 0's last column,
+    before job 1's descriptor is posted"""
+    return late_next_job_case(name, "chan", uplink_chan_24, downlink_small, 23, 1)
+
+
+@case()
+def tag_next_job_late_last_sym(name):
+    """Downlink job 1's first layer-symbol beat in place of downlink job 0's last RE, before job 1's
+    descriptor is posted. A symbol beat is a whole item, so no item is cut."""
+    return late_next_job_case(name, "sym", downlink_12, downlink_small, 11, 0)
+
+
+def other_start_case(name, stream, first, second, after, cut_framing, tag=0x5A, next_tag_errors=1,
+                     late=False, rejected=False):
+    """A start beat with a tag other than job 1's after job 0's first `after` beats on one stream,
+    then the rest of job 0 and job 1. The beat ends job 0 and is then dropped as job 1's first beat,
+    counted in job 1's tag_errors unless its tag is cancelled. With rejected set, a malformed
+    descriptor (K = 0, no beats) sits between the two jobs and job 1 is index 2. The streams wait
+    300 cycles for both descriptors, or with late set job 1's descriptor is posted 200 cycles
+    after the start beat has reached the port."""
+    next_index = 2 if rejected else 1
+    knobs = dict(cut_job=0, cut_framing=cut_framing, next_job=next_index, next_tag_errors=next_tag_errors)
+    if rejected:
+        knobs["irq_recheck"] = 1
+    if not late:
+        knobs["stream_delay"] = 300
+    result = new_case(name, "ci", **knobs)
+    rng = rng_of(name)
+    epoch = Epoch()
+    job = first(rng, 0)
+    epoch.add(job, rng)
+    if rejected:
+        epoch.add(uplink(rng, 1, layers=2, iterations=1, bundle_size=2, bundle_count=1, symbols=1, first_bundle=6,
+                         raw_iterations=0), rng, send=False)
+    epoch.add(second(rng, next_index), rng)
+    beats = epoch.beats[stream]
+    position = [n for n, beat in enumerate(beats) if beat.job == job.index][after]
+    beats.insert(position, start_beat(stream, tag, rng))
+    if late:
+        result.knobs.update(late_desc=1, late_desc_stream=STREAM_INDEX[stream], late_desc_beat=position,
+                            late_desc_delay=200)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def tag_other_mid_rx(name):
+    """A start beat of tag 0x5A between the two beats of job 0's RE 7"""
+    return other_start_case(name, "rx", uplink_12, uplink_small, 15, 1)
+
+
+@case()
+def tag_other_rx_boundary(name):
+    """A start beat of tag 0x5A after job 0's RE 3, in the middle of symbol 0"""
+    return other_start_case(name, "rx", uplink_12, uplink_small, 8, 0)
+
+
+@case()
+def tag_other_last_re(name):
+    """A start beat of tag 0x5A between the two beats of job 0's last RE"""
+    return other_start_case(name, "rx", uplink_12, uplink_small, 23, 1)
+
+
+@case()
+def tag_other_late_last_re(name):
+    """As tag_other_last_re, with job 1's descriptor posted after the start beat has arrived"""
+    return other_start_case(name, "rx", uplink_12, uplink_small, 23, 1, late=True)
+
+
+@case()
+def tag_cancelled_mid_rx(name):
+    """A start beat with the tag of a rejected descriptor between the two beats of job 0's RE 7. It
+    ends job 0 and is dropped without a tag error on the job fetched after RESTART."""
+    return other_start_case(name, "rx", uplink_12, uplink_small, 15, 1, tag=1, next_tag_errors=0,
+                            rejected=True)
+
+
+@case()
+def tag_other_mid_chan(name):
+    """A start beat of tag 0x5A between the two beats of column 1 of bundle 1 of uplink job 0, so job
+    0's later columns are zero"""
+    return other_start_case(name, "chan", uplink_chan_24, downlink_small, 11, 1)
+
+
+@case()
+def tag_other_last_column(name):
+    """A start beat of tag 0x5A between the two beats of uplink job 0's last column"""
+    return other_start_case(name, "chan", uplink_chan_24, downlink_small, 23, 1)
+
+
+@case()
+def tag_other_mid_sym(name):
+    """A start beat of tag 0x5A after downlink job 0's RE 2, in the middle of symbol 0"""
+    return other_start_case(name, "sym", downlink_12, downlink_small, 3, 0)
+
+
+@case()
+def tag_other_last_sym(name):
+    """A start beat of tag 0x5A ahead of downlink job 0's last RE, which follows it and is dropped"""
+    return other_start_case(name, "sym", downlink_12, downlink_small, 11, 0)
+
+
+def held_abort_case(name, stream, first, second, keep, stale, cut_framing, stale_before_abort=False):
+    """Job 0's input on one stream stops after keep beats, and job 1's first beat follows before job
+    1's descriptor is posted. The abort is written 40 cycles after job 0's last beat was taken, while
+    that first beat is held, so job 0's tag is cancelled and job 1's tag is not. The next `stale`
+    beats of job 0 follow the first beat, sent after ABORT_DONE together with job 1's descriptor, or
+    with stale_before_abort set right behind the first beat. Then the rest of job 1 follows. Job
+    1's first beat must be taken and job 0's beats dropped, never taken as job 1's data."""
+    result = new_case(name, "ci", cut_job=0, cut_framing=cut_framing, next_job=1, cancelled_behind_held=1)
+    rng = rng_of(name)
+    before = Epoch()
+    job = first(rng, 0)
+    before.add(job, rng)
+    after = Epoch(kind="abort", at=("in", STREAM_INDEX[stream], 0, keep, 40))
+    after.add(second(rng, 1), rng)
+    beats = before.beats[stream]
+    tail = beats[keep:keep + stale]
+    assert len(tail) == stale and all(beat.job == 0 and not beat.sof for beat in tail)
+    del beats[keep:]
+    own = after.beats[stream]
+    if stale_before_abort:
+        beats += [own[0]] + tail + own[1:]
+        after.beats[stream] = []
+        after.carry = {stream: 1 + len(tail) + len(own) - 1}
+    else:
+        beats.append(own[0])
+        after.beats[stream] = tail + own[1:]
+        after.carry = {stream: 1}
+    result.epochs += [before, after]
+    return result
+
+
+@case()
+def tag_held_abort_rx(name):
+    """Job 1's first received-vector beat in place of the second beat of job 0's last RE, which
+    arrives after ABORT_DONE"""
+    return held_abort_case(name, "rx", uplink_12, uplink_small, 23, 1, 1)
+
+
+@case()
+def tag_held_abort_before_rx(name):
+    """As tag_held_abort_rx, with job 0's beat right behind the first beat, so it waits through the
+    abort"""
+    return held_abort_case(name, "rx", uplink_12, uplink_small, 23, 1, 1, stale_before_abort=True)
+
+
+@case()
+def tag_held_abort_mid_rx(name):
+    """Job 1's first received-vector beat in place of the second beat of job 0's RE 7, and the
+    second beat of RE 7 and both beats of RE 8 after ABORT_DONE"""
+    return held_abort_case(name, "rx", uplink_12, uplink_small, 15, 3, 1)
+
+
+@case()
+def tag_held_abort_chan(name):
+    """Downlink job 1's first channel beat in place of the second beat of uplink job 0's last
+    column, which arrives after ABORT_DONE"""
+    return held_abort_case(name, "chan", uplink_chan_24, downlink_small, 23, 1, 1)
+
+
+@case()
+def tag_held_abort_sym(name):
+    """Downlink job 1's first layer-symbol beat in place of downlink job 0's last RE, which arrives
+    after ABORT_DONE"""
+    return held_abort_case(name, "sym", downlink_12, downlink_small, 11, 1, 0)
 
 
 @case()

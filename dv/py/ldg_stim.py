@@ -387,6 +387,8 @@ class Epoch:
     reset_after: int = None  # abort_reset: cycles from the ABORT write to the reset
     jobs: list = field(default_factory=list)
     beats: dict = field(default_factory=lambda: {"rx": [], "chan": [], "sym": []})
+    # Beats at the end of the previous epoch's streams that still wait at the ports after the abort
+    carry: dict = field(default_factory=dict)
 
     def add(self, job, rng, send=True):
         self.jobs.append(job)
@@ -423,6 +425,8 @@ class Case:
                     out.write(f"at {event} {a} {b} {c} {delay}\n")
                 if epoch.reset_after is not None:
                     out.write(f"reset_after {epoch.reset_after}\n")
+                for stream, count in epoch.carry.items():
+                    out.write(f"carry {stream} {count}\n")
                 for job in epoch.jobs:
                     out.write(f"desc {job.index} {int.from_bytes(job.descriptor(), 'little'):0128x}\n")
                 for stream in ("chan", "rx", "sym"):

@@ -54,6 +54,11 @@ module ldg_axis_source #(
     queue.delete();
   endfunction
 
+  // The beat with this id has been put on the port, whether or not it was taken
+  function automatic bit offered(int id);
+    return current_id >= id;
+  endfunction
+
   function automatic bit idle();
     return queue.size() == 0 && !stream_o.tvalid;
   endfunction

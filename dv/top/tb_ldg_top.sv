@@ -37,6 +37,10 @@ module tb_ldg_top;
     int desc_index[$];
     desc_t descs[$];
     in_beat_t beats[NUM_STREAMS][$];
+    // Last beats of the previous epoch's streams that are still waiting at the ports when this
+    // epoch starts, such as a first beat held over an abort and the beats behind it
+    int carry[NUM_STREAMS] = '{0, 0, 0};
+    epoch_data previous;
   endclass
 
   // ---------------------------------------------------------------------------
@@ -238,6 +242,7 @@ module tb_ldg_top;
           rc = $fscanf(fd, "%s %d", epoch.kind, epoch.trigger);
           if (rc != 2) $fatal(1, "bad epoch line in %s", path);
           epoch.at_args[0] = epoch.trigger;
+          if (epochs.size() > 0) epoch.previous = epochs[epochs.size()-1];
           epochs.push_back(epoch);
         end
         // Event that starts the epoch instead of an output beat count: out, job_out, in,
@@ -256,6 +261,13 @@ module tb_ldg_top;
           if (!(name inside {"out", "job_out", "in", "cycle", "record", "desc", "rx_stall", "idle"}))
             $fatal(1, "unknown event '%s' in %s", name, path);
           epoch.at_event = name;
+        end
+        "carry": begin
+          rc = $fscanf(fd, "%s %d", name, value);
+          if (rc != 2 || epoch == null || epochs.size() < 2)
+            $fatal(1, "bad carry line in %s", path);
+          stream = (name == "rx") ? STREAM_RX : (name == "chan") ? STREAM_CHAN : STREAM_SYM;
+          epoch.carry[stream] = value;
         end
         "reset_after": begin
           rc = $fscanf(fd, "%d", epoch.reset_after);
@@ -283,6 +295,16 @@ module tb_ldg_top;
     end
     $fclose(fd);
     if (epochs.size() == 0) $fatal(1, "case file %s has no epoch", path);
+    foreach (epochs[e]) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (epochs[e].carry[s] > 0 && (epochs[e].previous == null ||
+            epochs[e].carry[s] > epochs[e].previous.beats[s].size()))
+          $fatal(1, "epoch %0d of %s carries more beats than the epoch before sent", e, path);
+        // A reset flushes the sources, so only an abort leaves beats waiting
+        if (epochs[e].carry[s] > 0 && epochs[e].kind != "abort")
+          $fatal(1, "epoch %0d of %s carries beats without following an abort", e, path);
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -507,46 +529,69 @@ module tb_ldg_top;
   // Output beats as they left the block, for the accuracy reports
   int out_dump_fd = 0;
 
+  // +input_log prints every input beat taken, descriptor read and record write
+  bit input_log = 1'b0;
+
   function automatic int re_key(int job, int re);
     return (job << 16) | re;
   endfunction
 
+  // Cycle in which each input beat was accepted, by source id, for beats carried into the next
+  // epoch
+  longint taken_cycle[NUM_STREAMS][int];
+
   // Inputs: first accepted beat of every job and last beat of every RE
-  function automatic void note_input(int stream, int id);
+  function automatic void note_input(int stream, int id, longint when);
     int position;
     beat_use_t use_entry;
     last_progress = cycle;
     if (!epoch_live || model == null) return;
     position = id - source_base[stream];
     if (position < 0 || position >= model.uses[stream].size()) return;
-    if (stream == STREAM_RX && first_rx_cycle < 0) first_rx_cycle = cycle;
+    if (stream == STREAM_RX && first_rx_cycle < 0) first_rx_cycle = when;
     use_entry = model.uses[stream][position];
     if (use_entry.job < 0) begin
       if (model.beats[stream][position].user.sof && !dropped_sof_cycle.exists(
               int'(model.beats[stream][position].user.tag)
           ))
-        dropped_sof_cycle[int'(model.beats[stream][position].user.tag)] = cycle;
+        dropped_sof_cycle[int'(model.beats[stream][position].user.tag)] = when;
       return;
     end
     in_count[use_entry.job][stream]++;
     if (watched != null && watched.at_event == "in" && trigger_cycle < 0 &&
         watched.at_args[0] == stream && watched.at_args[1] == model.jobs[use_entry.job].index &&
         watched.at_args[2] == in_count[use_entry.job][stream]) begin
-      trigger_cycle = cycle;
+      trigger_cycle = when;
     end
-    if (first_in[use_entry.job] < 0) first_in[use_entry.job] = cycle;
-    if (first_in_stream[use_entry.job][stream] < 0) first_in_stream[use_entry.job][stream] = cycle;
-    if (stream == STREAM_CHAN) last_chan_in[use_entry.job] = cycle;
+    if (first_in[use_entry.job] < 0) first_in[use_entry.job] = when;
+    if (first_in_stream[use_entry.job][stream] < 0) first_in_stream[use_entry.job][stream] = when;
+    if (stream == STREAM_CHAN) last_chan_in[use_entry.job] = when;
     if (stream != STREAM_CHAN && use_entry.item_last) begin
-      re_in_cycle[re_key(use_entry.job, use_entry.item)] = cycle;
+      re_in_cycle[re_key(use_entry.job, use_entry.item)] = when;
+    end
+  endfunction
+
+  function automatic void take_input(int stream, int id);
+    int position;
+    taken_cycle[stream][id] = cycle;
+    note_input(stream, id, cycle);
+    if (!input_log || model == null) return;
+    position = id - source_base[stream];
+    if (position >= 0 && position < model.beats[stream].size()) begin
+      $display("input %0d: stream %0d beat %0d sof %0d tag %0d last %0d, model job %0d item %0d",
+               cycle, stream, position, model.beats[stream][position].user.sof,
+               model.beats[stream][position].user.tag, model.beats[stream][position].last,
+               model.uses[stream][position].job, model.uses[stream][position].item);
+    end else begin
+      $display("input %0d: stream %0d beat before the epoch (id %0d)", cycle, stream, id);
     end
   endfunction
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      if (rx.tvalid && rx_tready) note_input(STREAM_RX, u_rx_source.current_id);
-      if (chan.tvalid && chan_tready) note_input(STREAM_CHAN, u_chan_source.current_id);
-      if (sym.tvalid && sym_tready) note_input(STREAM_SYM, u_sym_source.current_id);
+      if (rx.tvalid && rx_tready) take_input(STREAM_RX, u_rx_source.current_id);
+      if (chan.tvalid && chan_tready) take_input(STREAM_CHAN, u_chan_source.current_id);
+      if (sym.tvalid && sym_tready) take_input(STREAM_SYM, u_sym_source.current_id);
     end
   end
 
@@ -875,6 +920,11 @@ module tb_ldg_top;
     logic [AXI_ADDR_W-1:0] address;
     last_progress = cycle;
     seen = record_t'(entry_data);
+    if (input_log) begin
+      $display("input %0d: record index %0d status %0d flags %b re_count %0d framing %0d tag %0d",
+               cycle, seen.index, seen.status, seen.flags, seen.re_count, seen.framing_errors,
+               seen.tag_errors);
+    end
     slot = records_written % cpl_size;
     address = CPL_BASE + 64'(RECORD_BYTES) * 64'(slot);
     records_written++;
@@ -994,6 +1044,7 @@ module tb_ldg_top;
       if (axi_req.ar_valid && axi_rsp.ar_ready) begin
         read_open = 1'b1;
         reads_in_epoch++;
+        if (input_log) $display("input %0d: descriptor read at %h", cycle, axi_req.ar.addr);
         if (watched != null && watched.at_event == "desc" && trigger_cycle < 0 &&
             watched.at_args[0] == reads_in_epoch)
           trigger_cycle = cycle;
@@ -1272,6 +1323,28 @@ module tb_ldg_top;
   // A table written between two acceptances applies from the second job on
   bit bit_order_pending = 1'b0;
 
+  // In the first epoch, descriptors from position late_desc on are posted only once beat
+  // late_desc_beat of stream late_desc_stream has been offered for late_desc_delay cycles, so
+  // that the beat waits for a descriptor that is not yet accepted
+  bit late_released = 1'b1;
+  longint late_offered = -1;
+
+  function automatic bit source_offered(int stream, int id);
+    case (stream)
+      STREAM_RX: return u_rx_source.offered(id);
+      STREAM_CHAN: return u_chan_source.offered(id);
+      default: return u_sym_source.offered(id);
+    endcase
+  endfunction
+
+  function automatic int source_pushed(int stream);
+    case (stream)
+      STREAM_RX: return u_rx_source.pushed;
+      STREAM_CHAN: return u_chan_source.pushed;
+      default: return u_sym_source.pushed;
+    endcase
+  endfunction
+
   task automatic post_descriptors(epoch_data epoch);
     logic [31:0] consumer;
     int slot;
@@ -1287,6 +1360,7 @@ module tb_ldg_top;
       bit_order_pending = 1'b0;
     end
     limit = bit_order_pending ? knob("bit_order_from", 0) : epoch.descs.size();
+    if (!late_released && knob("late_desc", -1) < limit) limit = knob("late_desc", -1);
     while (posted < limit &&
            (desc_prod - int'(consumer[15:0]) + desc_size) % desc_size < desc_size - 1) begin
       slot = epoch.desc_index[posted];
@@ -1430,31 +1504,68 @@ module tb_ldg_top;
         pre_next == model.pre.size();
   endfunction
 
-  // The case cuts a job by the next job's first beat. The expected record must show the cut
-  // (one tag error, and one framing error where an item was cut), or the stimulus missed it.
-  function automatic void check_cut_job(int index);
-    record_t expected;
-    int framing;
-    framing = knob("cut_framing", 0);
-    foreach (model.records[n]) begin
-      if (int'(model.records[n].index) != index) continue;
-      expected = model.records[n];
-      if (expected.status != STATUS_OK || expected.tag_errors != 1 ||
-          !expected.flags[FLAG_TAG] || int'(expected.framing_errors) != framing ||
-          expected.flags[FLAG_FRAMING] != (framing != 0)) begin
-        fail($sformatf(
-             "model: job %0d status %0d, tag_errors %0d, framing_errors %0d, flags %b, expected a cut with %0d framing errors",
-             index,
-             expected.status,
-             expected.tag_errors,
-             expected.framing_errors,
-             expected.flags,
-             framing
-             ));
-      end
-      return;
+  // A case that cuts a job by a start beat names the job and what the beat must leave in the
+  // model's records (one tag error on the cut job, one framing error where an item was cut, and
+  // the tag errors of the job that waits next), or the stimulus missed its corner
+  int case_records_found = 0;
+
+  function automatic void check_case_record(record_t expected, string role, int tag_errors,
+                                            int framing);
+    if (expected.status != STATUS_OK || int'(expected.tag_errors) != tag_errors ||
+        expected.flags[FLAG_TAG] != (tag_errors != 0) ||
+        int'(expected.framing_errors) != framing ||
+        expected.flags[FLAG_FRAMING] != (framing != 0)) begin
+      fail($sformatf(
+           "model: %s job %0d status %0d, tag_errors %0d, framing_errors %0d, flags %b, expected %0d tag and %0d framing errors",
+           role,
+           expected.index,
+           expected.status,
+           expected.tag_errors,
+           expected.framing_errors,
+           expected.flags,
+           tag_errors,
+           framing
+           ));
     end
-    fail($sformatf("model: no record of job %0d", index));
+  endfunction
+
+  function automatic void check_case_records();
+    int index;
+    foreach (model.records[n]) begin
+      index = int'(model.records[n].index);
+      if (index == knob("cut_job", -1)) begin
+        check_case_record(model.records[n], "cut", 1, knob("cut_framing", 0));
+        case_records_found++;
+      end
+      if (index == knob("next_job", -1)) begin
+        check_case_record(model.records[n], "next", knob("next_tag_errors", 0), 0);
+        case_records_found++;
+      end
+    end
+  endfunction
+
+  // Beats carried over an abort start with the held first beat, and with the case's knob at
+  // least one beat behind it has a tag that the abort cancelled
+  function automatic void check_carried(epoch_data epoch);
+    int cancelled_behind;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (epoch.carry[s] == 0) continue;
+      if (!model.beats[s][0].user.sof) begin
+        fail($sformatf("first beat carried on stream %0d has no start-of-job flag", s));
+      end
+      cancelled_behind = 0;
+      foreach (model.beats[s][position]) begin
+        if (!model.beats[s][position].user.sof &&
+            model.cancelled[model.beats[s][position].user.tag])
+          cancelled_behind++;
+      end
+      $display(
+          "stream %0d: %0d beats carried over the abort, %0d of a cancelled tag behind the first",
+          s, epoch.carry[s], cancelled_behind);
+      if (knob("cancelled_behind_held", 0) != 0 && cancelled_behind == 0) begin
+        fail($sformatf("stream %0d: no beat of a cancelled tag follows the held first beat", s));
+      end
+    end
   endfunction
 
   function automatic void build_model(epoch_data epoch);
@@ -1470,10 +1581,14 @@ module tb_ldg_top;
                            "read_error_index", -1));
     end
     for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int n = epoch.carry[s]; n > 0; n--) begin
+        model.add_beat(s, epoch.previous.beats[s][epoch.previous.beats[s].size()-n]);
+      end
       foreach (epoch.beats[s][n]) model.add_beat(s, epoch.beats[s][n]);
     end
     model.run();
-    if (knob("cut_job", -1) >= 0) check_cut_job(knob("cut_job", -1));
+    check_case_records();
+    check_carried(epoch);
 
     model.replay_downlink();
     foreach (model.problems[n]) fail($sformatf("model replay: %s", model.problems[n]));
@@ -1545,9 +1660,17 @@ module tb_ldg_top;
 
   task automatic push_beats(epoch_data epoch);
     int id;
-    source_base[STREAM_RX]   = u_rx_source.pushed;
-    source_base[STREAM_CHAN] = u_chan_source.pushed;
-    source_base[STREAM_SYM]  = u_sym_source.pushed;
+    source_base[STREAM_RX]   = u_rx_source.pushed - epoch.carry[STREAM_RX];
+    source_base[STREAM_CHAN] = u_chan_source.pushed - epoch.carry[STREAM_CHAN];
+    source_base[STREAM_SYM]  = u_sym_source.pushed - epoch.carry[STREAM_SYM];
+
+    // Carried beats that the block took before this epoch's model existed
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int n = 0; n < epoch.carry[s]; n++) begin
+        id = source_base[s] + n;
+        if (taken_cycle[s].exists(id)) note_input(s, id, taken_cycle[s][id]);
+      end
+    end
     foreach (epoch.beats[STREAM_RX][n]) begin
       id = u_rx_source.push(
           epoch.beats[STREAM_RX][n].data,
@@ -1624,12 +1747,28 @@ module tb_ldg_top;
   // rises in the cycle that ABORT_DONE is set.
   task automatic start_abort(int e);
     logic [31:0] status;
+    int id;
     aborting = 1'b1;
     records_before_abort = records_written;
     reg_write(REG_CTRL, (1 << CTRL_ENABLE) | (1 << CTRL_ABORT));
     $display(
         "abort written at cycle %0d (trigger at %0d), %0d output beats into epoch %0d; offered LLR %0d precoded %0d",
         abort_edge, trigger_cycle, outputs_seen, e, offered_at_abort[0], offered_at_abort[1]);
+
+    // Beats carried over the abort must include the held first beat, offered by the abort's edge
+    if (e + 1 < epochs.size()) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (epochs[e+1].carry[s] == 0) continue;
+        if (!source_offered(s, source_pushed(s) - epochs[e+1].carry[s])) begin
+          fail($sformatf("stream %0d: the held first beat was not offered by the abort", s));
+        end else begin
+          id = source_pushed(s) - epochs[e+1].carry[s];
+          $display("stream %0d: held first beat offered before the abort, %s", s,
+                   taken_cycle[s].exists(id) ? $sformatf("taken at %0d", taken_cycle[s][id])
+                   : "not taken");
+        end
+      end
+    end
     reg_read(REG_STATUS, status);
     if (!status[STATUS_ABORTING] && !irq) fail("STATUS.ABORTING clear after the ABORT write");
   endtask
@@ -1716,6 +1855,22 @@ module tb_ldg_top;
     abort_done = 1'b1;
   endtask
 
+  task automatic release_late(epoch_data epoch);
+    int stream;
+    int id;
+    stream = knob("late_desc_stream", 0);
+    id = source_base[stream] + knob("late_desc_beat", 0);
+    if (late_offered < 0 && source_offered(stream, id)) late_offered = cycle;
+    if (late_offered < 0 || cycle < late_offered + longint'(knob("late_desc_delay", 0))) return;
+    late_released = 1'b1;
+    $display(
+        "descriptors from position %0d posted at cycle %0d, beat %0d of stream %0d offered at %0d, %s",
+        knob("late_desc", -1), cycle, knob("late_desc_beat", 0), stream, late_offered,
+        taken_cycle[stream].exists(id) ? $sformatf("taken at %0d", taken_cycle[stream][id])
+        : "not taken");
+    post_descriptors(epoch);
+  endtask
+
   // Runs epoch e until its outputs and records are complete or the next epoch's trigger
   task automatic run_epoch(int e);
     epoch_data epoch;
@@ -1754,6 +1909,8 @@ module tb_ldg_top;
     end
 
     bit_order_pending = have_bit_order && knob("bit_order_from", 0) > 0;
+    late_released = !(e == 0 && knob("late_desc", -1) >= 0);
+    late_offered = -1;
     if (after_reset) begin
       posted = 0;
       posted_slots.delete();
@@ -1817,6 +1974,7 @@ module tb_ldg_top;
         hold_sources(stream_hold || (knob("rx_after_chan", 0) != 0 && !u_chan_source.idle()),
                      stream_hold);
       end
+      if (!late_released) release_late(epoch);
       if (posted < epoch.descs.size() && cycle % 64 == 0) post_descriptors(epoch);
       if (is_abort(
               next
@@ -1901,6 +2059,7 @@ module tb_ldg_top;
   // Drain, final register and port checks
   task automatic final_checks();
     logic [31:0] data;
+    int named;
     repeat (300) @(negedge clk_i);
     if (knob("irq_poll", 0) != 0) service_irq(1'b1);
     while (irq) begin
@@ -1908,6 +2067,11 @@ module tb_ldg_top;
       @(negedge clk_i);
     end
     if (!epoch_complete()) fail("outputs or records missing at the end");
+    named = (knob("cut_job", -1) >= 0 ? 1 : 0) + (knob("next_job", -1) >= 0 ? 1 : 0);
+    if (case_records_found != named) begin
+      fail($sformatf(
+           "model: %0d of the %0d records named by the case found", case_records_found, named));
+    end
     if (pending_error_code.size() != 0) begin
       fail($sformatf("%0d error records without an ERROR interrupt", pending_error_code.size()));
     end
@@ -2057,6 +2221,7 @@ module tb_ldg_top;
     ar_valid_before = 1'b0;
     longest_rx_stall = 0;
     if (!$value$plusargs("case=%s", path)) $fatal(1, "no +case=<file>");
+    input_log = $test$plusargs("input_log");
     if ($value$plusargs("out_dump=%s", dump_path)) begin
       out_dump_fd = $fopen(dump_path, "w");
       if (out_dump_fd == 0) $fatal(1, "cannot write %s", dump_path);
