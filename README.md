@@ -134,6 +134,8 @@ CI leaves the long runs to these targets, which are run by hand:
 | full design at the default configuration, worst setup slack before placement, slow corner | >= 0 ps at 3.0 ns | top level +910.6 ps (dispatcher), lane alone +1,277.6 ps, commit 604ebac | `make synth` |
 | the same, worst hold slack, fast corner, register-to-macro write data counted apart | >= 0 ps | top level: no failing endpoint outside the counted class, lane alone +20.0 ps. Counted apart: -2.3 ps at worst, 7,243 pins at the top level and 4,096 in the lane, commit 604ebac | `make synth` |
 | channel buffer alone at the default configuration (288 bundles), worst setup slack before placement at WC / worst hold slack at BC | >= 0 ps at 3.0 ns | +1,238.3 ps / +1.3 ps, 285,484 cells and 160 macros, on the RTL before the register copies | `make synth-unit SYNTH_TOP=ldg_chan_buf` |
+| job engine alone at the default configuration, the same, with the layout's minimum input delay (30 ps) | >= 0 ps at 3.0 ns | +1,366.0 ps / +25.7 ps, 26,038 cells, on the current RTL. With no minimum input delay four register inputs driven straight from the input `start_beat_i` miss hold by 4.3 ps; at the top level the ingress's registers drive them | `INPUT_MIN=30 make synth-unit SYNTH_TOP=ldg_job_engine` |
+| ingress alone at the default configuration, the same, with no minimum input delay | >= 0 ps at 3.0 ns | +597.9 ps / +2.3 ps, 74,196 cells, on the current RTL. The worst path runs from input port to output port through the alignment (600 ps of port budget at each end); the worst path ending at a register has +975.9 ps, and the worst through the cancelled-tag look-up +975.9 ps | `make synth-unit SYNTH_TOP=ldg_ingress` |
 | reorder buffer alone at the default configuration, the same | >= 0 ps at 3.0 ns | +1,236.3 ps / -2.3 ps, commit 2cd54ab, 83,670 cells and 82 macros. Every hold miss (5,170 pins) is a register into a macro's write data, the class that `make synth` counts apart. No address pin misses hold | `make synth-unit SYNTH_TOP=ldg_reorder` |
 | size of the full design | | 12,413,985 cells, 1,681,724 um^2, and 1,200 macros of 541,814 um^2 | `make synth` |
 
@@ -192,12 +194,17 @@ took 20 minutes at 5.6 GB each. The reorder buffer's address pins, which
 missed hold by 2.0 ps on commit bdcc2a1 where one macro per bank had a
 request copy to itself, now pass (+81.3 ps from other units).
 
-Since that commit the synthesized logic has changed in the ingress (an
-aborted job's beat at the end of an abort, the tag error of a job cut in
-its last item) and in the job engine (a saturating cycles field, one
-incrementer per stream). Both units had more than 1.4 ns of setup slack,
-and the changes add no adder or compare in series. The other commits
-since then change assertions, testbenches and documents only.
+Since that commit the synthesized logic has changed in the ingress (the
+stream rules of the interface's Errors section, with a look-up of the
+cancelled tags in series with the item valid) and in the job engine (a
+saturating cycles field, one incrementer per stream). Both were timed alone
+at full size on the current RTL (`make synth-unit`, table above): the
+engine has +1,366.0 ps and the ingress +975.9 ps to its registers, about
+460 ps less than at the top level on 604ebac, which is the depth of the
+look-up. The lane was split into more layout parts since then, with its
+logic unchanged (a Yosys equivalence check of the old and new `ldg_lane`
+at 4 and 16 antennas, not committed). `make synth` has not been run on the
+current RTL.
 
 | figure | lane alone | top level |
 | --- | ---: | ---: |
@@ -262,13 +269,17 @@ the lane runs part by part (`PNR_LANE_PARTS`) at 4 antennas
 vector paths and stores, so the parts at 4 antennas carry only their
 antennas (the inner product has 367 port bits instead of 4,687, and the rx
 queue keeps its 1,024 bits in flip-flops instead of 45 register files).
-Everything else in `ldg_lane` (the input registers, layer tables and table
-write-back, the column, vector, entry and z delays, and the column, symbol
-and z stores) is routed as one more part, `rest`. It is `ldg_lane` with
-the seven parts taken out in synthesis (`syn/pnr/rest.tcl`), so the parts'
-pins become its ports and a path between a part and the rest gets the port
-budget on both sides. Ports that only wire a lane port to a part, or that
-repeat another port, are left to the lane. We did not use the flow's
+The fill row register, layer tables and table write-back form one more
+part (`tables`, 38,294 cells), the column, symbol and z stores with their
+delays another (`stores`, 37,721 cells and 12 register files), and what is
+left in `ldg_lane` (the job, abort, pass and rx input registers, the loop
+registers and vector delay, the stage decode) is routed as the last part,
+`rest`. The rest is `ldg_lane` with the other nine parts taken out in
+synthesis (`syn/pnr/rest.tcl`), so the parts' pins become its ports and a
+path between a part and the rest gets the port budget on both sides.
+`syn/pnr.mk` lists the instances that each part holds. Ports that only
+wire a lane port to a part, or that repeat another port, are left to the
+lane. We did not use the flow's
 `BLOCKS`, which would route every part again inside one lane-sized die.
 The lane testbench runs at this build too (`make test-lane-pnr`). The port delays are taken from
 the clock at one of the block's own register clock pins, so that after the
@@ -288,7 +299,7 @@ builds.
 | rx queue (`ldg_lane_rx_queue`) | 4 antennas | 5,486 | none | passes: 5,655 of 5,655 nets routed, 0 DRC violations, setup +1,736.7 ps (WC) and +2,088.4 ps (BC), hold +83.0 ps (WC) and +24.7 ps (BC), clock insertion 123 to 147 ps (WC), 41 minutes, 4.7 GB |
 | channel buffer, current RTL | 32 bundles | 63,082 (74,873 um^2) | 24 fakeram7_256x256 | commit 604ebac: global placement 18 minutes, 3,076 hold endpoints repaired after the clock tree with 5,234 buffers, global routing through its overflow passes in 41 minutes at 4.9 GB with +509.2 ps of setup slack after it. Detailed routing was at 70% of its first pass with 17,821 violations after 67 minutes, at 19 GB plus about 12 GB swapped out, when these figures were written, and had not finished. An earlier run stopped in global routing to leave memory to the top level's timing |
 | channel buffer, RTL before its request stage | 32 bundles | 66,875 | 24 fakeram7_256x256 | with the current SDC: hold after the clock tree -112.8 ps before repair (-953.8 ps with the earlier SDC), repaired to +20.0 ps with 10,651 buffers. After the clock tree setup +527.7 ps (WC) and +1,194.7 ps (BC), hold +39.8 ps (WC) and +12.8 ps (BC), clock insertion 820 to 1,156 ps (WC). Stopped in global routing at extra pass 9 of 30 (5.1 GB) |
-| inner product (`ldg_lane_dot`) | 4 antennas | 37,052 | none | current RTL (367 port bits, was 4,687): through global routing, then stopped in detailed routing at 20% with 0 violations (9.8 GB) to leave memory to the top level's timing. With 2,048-bit paths it had stopped in detailed routing with 2,172 violations after the first pass (11.8 GB) |
+| inner product (`ldg_lane_dot`) | 4 antennas | 37,442 | none | passes: 37,118 of 37,118 nets routed, 0 DRC violations, setup +1,088.1 ps (WC) and +2,108.2 ps (BC), hold +64.9 ps (WC) and +19.4 ps (BC), clock insertion 142 to 183 ps (WC), 60 minutes with 4 threads (`PNR_CORES=4`), 14.3 GB, routed on commit 5844d21 (its RTL has not changed since). Its netlist leaves reset from X with every control output known |
 | residual update (`ldg_lane_resid`) | 4 antennas | 34,292 | none | passes: 34,336 of 34,336 nets routed, 0 DRC violations, setup +600.6 ps (WC) and +1,568.1 ps (BC), hold +36.1 ps (WC) and +23.1 ps (BC), clock insertion 135 to 167 ps (WC), 63 minutes, 10.4 GB, routed on commit 83a257f (its RTL has not changed since) |
 | post-path (`ldg_lane_post`) | 4 antennas | 22,494 | none | passes: 21,877 of 21,877 nets routed, 0 DRC violations, setup +651.2 ps (WC) and +1,505.7 ps (BC), hold +42.3 ps (WC) and +19.2 ps (BC), clock insertion 124 to 160 ps (WC), 81 minutes, 8.3 GB, routed on commit 83a257f (its RTL has not changed since) |
 | result path (`ldg_lane_result`) | 4 antennas | 32,527 | none | first run stopped at pin placement (7,434 ports, 4,496 positions at 40%). With the die sized for the ports (10%, density 0.30) the second run reached detailed routing, 20% with 0 violations, and was stopped there at 16.5 GB after 7 minutes, because it could not finish before the other runs needed its memory |
@@ -408,27 +419,31 @@ their simulations.
   dispatcher's check on aborted jobs covers the same fault. The quarter
   tracker's rule that an allocation and a use never meet restates the
   admission's rule that preprocessing never starts in the cycle of an RE.
-- The job engine's check that ABORT_DONE comes with no AXI4 burst open,
-  counted at the port, has not been seen to fail. Four planted faults that
-  let ABORT_DONE come earlier passed the whole engine testbench: without the
-  fetch term, without the record-write term, without both, and with an
-  aborted job counted as recorded when its write starts. The engine's abort
-  cases never reach the cycle in which the units are idle while a
-  descriptor read or a record write is still open, so a case that holds
-  the AXI4 response of the last record or of a discarded fetch is needed.
-- Three corners of the input stream rules differ from the interface
-  (Errors) or are not settled by it. A first beat of the next job that cuts
-  a job's last item before the next descriptor is accepted is held and
-  later taken as that job's first beat, and the cut job counts no tag
-  error, where the interface drops such a beat as a wrong tag. The ingress
-  case of a first beat held over an abort relies on this. A first beat
-  with a tag other than the next job's cuts a two-beat item in the RTL,
-  while the model takes it as data, and in a job's last item its tag error
-  is counted on the next job. A beat without a start flag of an aborted job
-  that waits behind a first beat held over the abort is taken as the held
-  job's second beat, where the interface drops it as a beat of a cancelled
-  tag. This needs a source that sends beats of two jobs out of order on one
-  stream. No top-level case sends any of the three.
+- The job engine's testbench holds a descriptor read that the abort
+  discards, or a record write, at each of its handshakes past the units'
+  drain, so ABORT_DONE must wait for the memory. Three planted faults in
+  copies of the design that let ABORT_DONE come early (the fetch term or
+  the record-write term of its condition removed, or both) now fail those
+  cases and the engine's assertion. A fourth, an aborted job counted as
+  recorded when its record write starts rather than at its write response,
+  still passes: ABORT_DONE also waits for the record writer to be idle, which
+  covers exactly the cycles in which the two versions differ. This was
+  worked out cycle by cycle and not proved. The engine's assertion counts a
+  burst as open only from its address handshake, so an early ABORT_DONE
+  while ARVALID or AWVALID waits is caught by the testbench alone.
+- The Abort section does not say whether ABORT_DONE waits for a status-0
+  record that has not started yet, for example one held back by a full
+  completion ring. The engine does not wait for it, although the section
+  says that the block is then empty. No case covers it.
+- A beat that completes an item is offered to the dispatcher or the channel
+  buffer while it waits at its port. If its tag is cancelled in that wait by
+  a rejected descriptor (not an abort), the item is withdrawn without a
+  handshake, which the ingress and dispatcher assertions report. It needs a
+  lost start-of-job flag and a rejection of that very tag in the same wait,
+  and no test sends it.
+- The top-level check of an aborted job's record accepts any tag_errors and
+  framing_errors from zero up to the job's full count, so a miscount in an
+  aborted job's input statistics would pass it.
 - The checks that the copies of a steering register agree (reorder
   buffer, channel buffer, RAM wrapper, lane, demapper, precoder, formatter
   and router) catch only an edit that breaks one copy, because every copy
