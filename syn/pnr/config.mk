@@ -51,6 +51,10 @@ ifeq ($(PNR_LANE_TOP),ldg_lane_result)
 export CORE_UTILIZATION = 10
 export PLACE_DENSITY = 0.30
 endif
+# The lane builds its pass tags with StageDelta (12) stages, not the module's default of 16
+ifeq ($(PNR_LANE_TOP),ldg_lane_tags)
+export VERILOG_TOP_PARAMS += STAGES 12
+endif
 ifeq ($(PNR_LANE_TOP),ldg_lane_dot)
 export CORE_UTILIZATION = 20
 export PLACE_DENSITY = 0.33
