@@ -299,6 +299,16 @@ figure or index shows in the next write-back, record or register read.
      - CTRL = 0 during a descriptor read that ends with an error response
      - ERROR, ERROR_INFO with ``ERR_AXI_READ`` and the index, HALTED, no
        record, and the same descriptor read again after RESTART
+   * - engine, abort with a burst held open
+     - ABORT written while the memory holds a descriptor read (at AR,
+       before its first R beat, mid-burst or at RLAST, with and without a
+       job in flight), the record of a job that finished before the abort
+       (at AW, W beat 0, 9 or 15, or B), the aborted job's own record (at
+       AW, mid-burst or B), or a record and a read together, each released
+       more than ``ABORT_DRAIN_CYCLES`` cycles later
+     - no ABORT_DONE while the burst is open, STATUS.ABORTING set, ABORT_DONE
+       no earlier than the cycle after the closing RLAST or B handshake, the
+       discarded descriptor read again and run, DESC_CONS and every record
 
 The engine testbench also checks every job load against the last read
 burst: no job may be loaded from a read during which ENABLE was cleared,
