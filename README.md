@@ -295,7 +295,7 @@ builds.
 | block | size | cells after synthesis | macros | result |
 | --- | --- | --- | --- | --- |
 | coordinate update (`ldg_lane_update`) | 4 antennas | 12,788 | none | passes: 13,856 of 13,856 nets routed, 0 DRC violations, setup +567.2 ps (WC) and +1,555.7 ps (BC), hold +48.8 ps (WC) and +27.2 ps (BC), clock insertion 118 to 154 ps (WC), 72 minutes, 6.0 GB |
-| pass tags (`ldg_lane_tags`) | 16 stages | 925 | none | passes: 1,906 of 1,906 nets routed, 0 DRC violations, setup +1,633.6 ps (WC) and +1,726.6 ps (BC), hold +27.6 ps (WC) and +22.4 ps (BC), clock insertion 113 to 132 ps (WC), 15 minutes, 1.4 GB |
+| pass tags (`ldg_lane_tags`) | 12 stages, as the lane builds it | 701 | none | passes: 1,453 of 1,453 nets routed, 0 DRC violations, setup +1,637.7 ps (WC) and +1,728.3 ps (BC), hold +63.8 ps (WC) and +21.8 ps (BC), clock insertion 122 to 139 ps (WC), 13 minutes with one thread, routed on commit a40e9e6. An earlier run at the module's default of 16 stages (925 cells) also passed |
 | rx queue (`ldg_lane_rx_queue`) | 4 antennas | 5,486 | none | passes: 5,655 of 5,655 nets routed, 0 DRC violations, setup +1,736.7 ps (WC) and +2,088.4 ps (BC), hold +83.0 ps (WC) and +24.7 ps (BC), clock insertion 123 to 147 ps (WC), 41 minutes, 4.7 GB |
 | channel buffer, current RTL | 32 bundles | 63,082 (74,873 um^2) | 24 fakeram7_256x256 | commit 604ebac: global placement 18 minutes, 3,076 hold endpoints repaired after the clock tree with 5,234 buffers, global routing through its overflow passes in 41 minutes at 4.9 GB with +509.2 ps of setup slack after it. Detailed routing was at 70% of its first pass with 17,821 violations after 67 minutes, at 19 GB plus about 12 GB swapped out, when these figures were written, and had not finished. An earlier run stopped in global routing to leave memory to the top level's timing |
 | channel buffer, RTL before its request stage | 32 bundles | 66,875 | 24 fakeram7_256x256 | with the current SDC: hold after the clock tree -112.8 ps before repair (-953.8 ps with the earlier SDC), repaired to +20.0 ps with 10,651 buffers. After the clock tree setup +527.7 ps (WC) and +1,194.7 ps (BC), hold +39.8 ps (WC) and +12.8 ps (BC), clock insertion 820 to 1,156 ps (WC). Stopped in global routing at extra pass 9 of 30 (5.1 GB) |
