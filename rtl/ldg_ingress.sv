@@ -5,7 +5,7 @@
 // received vectors, zero inactive antennas and layers, and keep the statistics of each slot.
 // On an abort both pointers step past the aborted jobs, as if their input had ended, and
 // the framers drop every beat that carries an aborted job's tag or, without sof, a cancelled
-// tag.
+// tag, unless the beat ends an item that was offered before the tag was cancelled.
 module ldg_ingress
   import ldg_pkg::*;
 #(
@@ -725,12 +725,23 @@ module ldg_ingress
       !(rx_taken && rx_drop) && !(sym_taken && sym_drop) && !(chan_taken && chan_drop))
   else $error("ldg_ingress: beat of an aborted job taken into the framing");
 
-  // Nor do beats without sof of cancelled tags, here looked up in the next-state vector
+  // Nor do beats without sof of cancelled tags, here looked up in the next-state vector. The
+  // one exception is the last beat of an item that was offered before its tag was cancelled,
+  // which leaves with the item.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(rx_taken && !rx_i.tuser.sof && cancelled_d[rx_i.tuser.tag]) &&
-      !(sym_taken && !sym_i.tuser.sof && cancelled_d[sym_i.tuser.tag]) &&
-      !(chan_taken && !chan_i.tuser.sof && cancelled_d[chan_i.tuser.tag]))
-  else $error("ldg_ingress: beat of a cancelled tag taken into the framing");
+      rx_taken && !rx_i.tuser.sof && cancelled_d[rx_i.tuser.tag] |->
+      rx_valid && re_ready_i && $past(rx_valid && !re_ready_i))
+  else $error("ldg_ingress: received-vector beat of a cancelled tag taken into the framing");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sym_taken && !sym_i.tuser.sof && cancelled_d[sym_i.tuser.tag] |->
+      sym_valid && re_ready_i && $past(sym_valid && !re_ready_i))
+  else $error("ldg_ingress: layer-symbol beat of a cancelled tag taken into the framing");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chan_taken && !chan_i.tuser.sof && cancelled_d[chan_i.tuser.tag] |->
+      col_valid_o && col_ready_i && $past(col_valid_o && !col_ready_i))
+  else $error("ldg_ingress: channel beat of a cancelled tag taken into the framing");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_job_end && sym_job_end))
   else $error("ldg_ingress: two RE jobs ended together");

@@ -3,9 +3,10 @@
 // beat is classified against the current and the next job of the stream. A start beat that
 // falls inside a started job ends it, and the beat is classified once the rest of the job has
 // been padded. An item leaves while its last beat is still on the stream, and that beat is
-// taken with the item, or discarded in its place if its tag is cancelled, so out_ready_i goes
-// straight to in_ready_o. Beats of aborted jobs, and beats without sof of cancelled tags, are
-// dropped without being counted.
+// taken with the item, so out_ready_i goes straight to in_ready_o. A beat without sof of a
+// cancelled tag is discarded in its place, unless the item was already offered before the tag
+// was cancelled. Beats of aborted jobs, and beats without sof of cancelled tags, are dropped
+// without being counted.
 module ldg_ingress_framer
   import ldg_pkg::*;
 #(
@@ -117,6 +118,7 @@ module ldg_ingress_framer
   logic drop;
   logic cancel_q;
   logic cancel_drop;
+  logic offered_q;
   logic skip;
   logic port_beat;
   logic cancelled_beat;
@@ -149,12 +151,14 @@ module ldg_ingress_framer
 
   // A cancelled tag's match is taken against the cancellations of the next cycle. The engine
   // accepts a job and uncancels its tag in the same cycle, after the match of the waiting beat
-  // was registered, so no cancelled beat is dropped in that cycle.
+  // was registered, so no cancelled beat is dropped in that cycle. A beat whose item is already
+  // offered is never matched, because the item must not be withdrawn.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cancel_q <= 1'b0;
     end else begin
-      cancel_q <= open_q && in_valid_i && !in_sof_i && in_cancelled_i && !in_ready_o;
+      cancel_q <= open_q && in_valid_i && !in_sof_i && in_cancelled_i && !offered_q &&
+          !in_ready_o;
     end
   end
 
@@ -179,7 +183,10 @@ module ldg_ingress_framer
   // complete an item, it holds the item back and is still taken with out_ready_i, so the tag
   // look-up reaches out_valid_o but never in_ready_o. If the sink is not ready, the beat waits
   // and the registered match drops it in the next cycle.
-  assign cancelled_beat = !in_sof_i && in_cancelled_i;
+  // The look-up counts only until the item is first offered. A descriptor rejected while the
+  // offered item waits for the sink can cancel the tag of its last beat, and the item is then
+  // still taken whole with that beat, since the sink may already have planned for it.
+  assign cancelled_beat = !in_sof_i && in_cancelled_i && !offered_q;
   assign discard = in_fire && cancelled_beat;
   assign in_taken_o = in_fire && !discard;
 
@@ -210,7 +217,7 @@ module ldg_ingress_framer
       item_tlast = hold_last_q;
       out_data_o[DATA_W-1:0] = hold_data_q;
     end else if (!TWO_BEATS && port_item) begin
-      out_valid_o = port_beat && !in_sof_i && !in_cancelled_i;
+      out_valid_o = port_beat && !in_sof_i && !cancelled_beat;
       item_real = 1'b1;
       item_tlast = in_last_i;
       out_data_o[DATA_W-1:0] = in_data_i;
@@ -221,6 +228,15 @@ module ldg_ingress_framer
   end
 
   assign out_fire = out_valid_o && out_ready_i;
+
+  // Item completed from the port, offered and not yet taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= port_item && out_valid_o && !out_ready_i;
+    end
+  end
   assign out_item_o = item_q;
   assign out_group_o = group_q;
   assign out_last_of_group_o = last_of_group;
@@ -484,6 +500,15 @@ module ldg_ingress_framer
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_fire && port_item && !in_sof_i |-> out_fire != discard)
   else $error("ldg_ingress_framer: beat taken at the end of an item neither sent nor discarded");
+
+  // Only an abort withdraws an offered item, whatever the tag look-up of its last beat does
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i |=> out_valid_o || aborting_i)
+  else $error("ldg_ingress_framer: offered item withdrawn outside an abort");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      offered_q |-> port_item && in_valid_i && !cancel_q)
+  else $error("ldg_ingress_framer: last beat of an offered item lost or discarded");
 `endif
 
 endmodule

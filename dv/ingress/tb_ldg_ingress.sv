@@ -792,7 +792,7 @@ module tb_ldg_ingress;
   // Start beats inside a job and beats of cancelled tags
   // ---------------------------------------------------------------------------
 
-  localparam string StreamCases[17] = '{
+  localparam string StreamCases[20] = '{
       "late_next_cut_rx",
       "late_next_reused_tag_rx",
       "late_next_sym",
@@ -809,7 +809,10 @@ module tb_ldg_ingress;
       "cancelled_inside_job_rx",
       "cancelled_completes_rx",
       "cancelled_completes_chan",
-      "cancelled_completes_sym"
+      "cancelled_completes_sym",
+      "cancelled_while_offered_rx",
+      "cancelled_while_offered_chan",
+      "cancelled_while_offered_sym"
   };
 
   string only_case;
@@ -828,6 +831,7 @@ module tb_ldg_ingress;
     layer_vec_t symbols_next;
     column_t raw;
     exp_t exponent;
+    bit kept;
 
     $display("ingress: case %s", name);
     case (name)
@@ -1237,6 +1241,98 @@ module tb_ldg_ingress;
           stim.push_sym(symbols, c == 0, 144, c == 3);
           stim.expect_sym(first, slot_a, 0, c, symbols);
         end
+        finish(slot_a, 0, 0, 0);
+        ready_percent = 70;
+        gap_percent   = 25;
+      end
+
+      // RE 0 is offered with the sink not ready, its second beat carrying another tag. That tag
+      // is cancelled while the RE waits, as for a descriptor rejected in the meantime. The RE
+      // stays offered unchanged and is then taken whole with that beat.
+      "cancelled_while_offered_rx": begin
+        gap_percent   = 0;
+        ready_percent = 0;
+        first = stimulus::make_job(146, MODE_MMSE, 2, ANT_64, 2, 1, 1, 120, 0);
+        load(first, slot_a);
+        stim.clean_channel(first, slot_a);
+        raw = stim.random_vector();
+        exponent = stim.random_exponent('0);
+        stim.push_rx(raw[HalfAnt-1:0], 1'b1, 146, exponent, 1'b0);
+        stim.push_rx(raw[MAX_ANT-1:HalfAnt], 1'b0, 147, exponent + 8'sd3, 1'b0);
+        saturations = stim.expect_rx(first, slot_a, 0, 0, raw, exponent);
+        saturations += stim.rx_vector(first, slot_a, 0, 1, 1'b0, 1'b1);
+        wait (rx.tvalid && rx.tuser.tag == 8'd147 && re_valid);
+        wait_cycles(2);
+        cancel(8'd147);
+        kept = 1'b1;
+        repeat (8) begin
+          @(negedge clk);
+          kept &= re_valid && re.subcarrier == 0 && rx.tvalid && rx.tuser.tag == 8'd147;
+        end
+        check(kept, "RE 0 withdrawn or its last beat dropped after the beat's tag was cancelled");
+        ready_percent = 100;
+        finish(slot_a, saturations, 0, 0);
+        ready_percent = 70;
+        gap_percent   = 25;
+      end
+
+      // Channel: the same on column 0, whose exponent is the bundle's
+      "cancelled_while_offered_chan": begin
+        gap_percent   = 0;
+        ready_percent = 0;
+        first = stimulus::make_job(148, MODE_MMSE, 2, ANT_64, 1, 1, 1, 124, 0);
+        load(first, slot_a);
+        saturations = stim.clean_uplink(first, slot_a);
+        bundle_exp = stim.random_exponent('0);
+        raw = stim.random_vector();
+        stim.push_chan(raw[HalfAnt-1:0], 1'b1, 148, bundle_exp, 1'b0);
+        stim.push_chan(raw[MAX_ANT-1:HalfAnt], 1'b0, 149, bundle_exp - 8'sd3, 1'b0);
+        stim.expect_col(first, slot_a, 0, 0, raw, bundle_exp);
+        stim.channel_column(first, slot_a, 0, 1, bundle_exp, 1'b0, 1'b1);
+        wait (chan.tvalid && chan.tuser.tag == 8'd149 && col_valid);
+        wait_cycles(2);
+        cancel(8'd149);
+        kept = 1'b1;
+        repeat (8) begin
+          @(negedge clk);
+          kept &= col_valid && col.column == 0 && chan.tvalid && chan.tuser.tag == 8'd149;
+        end
+        check(kept, "column 0 withdrawn or its last beat dropped after its tag was cancelled");
+        ready_percent = 100;
+        finish(slot_a, saturations, 0, 0);
+        ready_percent = 70;
+        gap_percent   = 25;
+      end
+
+      // Layer symbols: item 1 of three comes from the port with another tag once item 0 has
+      // left, and that tag is cancelled while the item waits for the sink
+      "cancelled_while_offered_sym": begin
+        gap_percent   = 0;
+        ready_percent = 100;
+        first = stimulus::make_job(150, MODE_DOWNLINK, 4, ANT_32, 3, 1, 1, 128, 0);
+        load(first, slot_a);
+        symbols = layer_vec_t'(stim.random_vector());
+        stim.push_sym(symbols, 1'b1, 150, 1'b0);
+        stim.expect_sym(first, slot_a, 0, 0, symbols);
+        wait_items(slot_a);
+        ready_percent = 0;
+        symbols = layer_vec_t'(stim.random_vector());
+        stim.push_sym(symbols, 1'b0, 151, 1'b0);
+        stim.expect_sym(first, slot_a, 0, 1, symbols);
+        symbols = layer_vec_t'(stim.random_vector());
+        stim.push_sym(symbols, 1'b0, 150, 1'b1);
+        stim.expect_sym(first, slot_a, 0, 2, symbols);
+        stim.clean_channel(first, slot_a);
+        wait (sym.tvalid && sym.tuser.tag == 8'd151 && re_valid);
+        wait_cycles(2);
+        cancel(8'd151);
+        kept = 1'b1;
+        repeat (8) begin
+          @(negedge clk);
+          kept &= re_valid && re.subcarrier == 1 && sym.tvalid && sym.tuser.tag == 8'd151;
+        end
+        check(kept, "item 1 withdrawn or its beat dropped after the beat's tag was cancelled");
+        ready_percent = 100;
         finish(slot_a, 0, 0, 0);
         ready_percent = 70;
         gap_percent   = 25;
