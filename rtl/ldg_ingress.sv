@@ -730,17 +730,23 @@ module ldg_ingress
   // which leaves with the item.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rx_taken && !rx_i.tuser.sof && cancelled_d[rx_i.tuser.tag] |->
-      rx_valid && re_ready_i && $past(rx_valid && !re_ready_i))
+      rx_valid && re_ready_i && $past(
+      rx_valid && !re_ready_i
+  ))
   else $error("ldg_ingress: received-vector beat of a cancelled tag taken into the framing");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sym_taken && !sym_i.tuser.sof && cancelled_d[sym_i.tuser.tag] |->
-      sym_valid && re_ready_i && $past(sym_valid && !re_ready_i))
+      sym_valid && re_ready_i && $past(
+      sym_valid && !re_ready_i
+  ))
   else $error("ldg_ingress: layer-symbol beat of a cancelled tag taken into the framing");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       chan_taken && !chan_i.tuser.sof && cancelled_d[chan_i.tuser.tag] |->
-      col_valid_o && col_ready_i && $past(col_valid_o && !col_ready_i))
+      col_valid_o && col_ready_i && $past(
+      col_valid_o && !col_ready_i
+  ))
   else $error("ldg_ingress: channel beat of a cancelled tag taken into the framing");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_job_end && sym_job_end))

@@ -157,8 +157,7 @@ module ldg_ingress_framer
     if (!rst_ni) begin
       cancel_q <= 1'b0;
     end else begin
-      cancel_q <= open_q && in_valid_i && !in_sof_i && in_cancelled_i && !offered_q &&
-          !in_ready_o;
+      cancel_q <= open_q && in_valid_i && !in_sof_i && in_cancelled_i && !offered_q && !in_ready_o;
     end
   end
 
@@ -228,6 +227,9 @@ module ldg_ingress_framer
   end
 
   assign out_fire = out_valid_o && out_ready_i;
+  assign out_item_o = item_q;
+  assign out_group_o = group_q;
+  assign out_last_of_group_o = last_of_group;
 
   // Item completed from the port, offered and not yet taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -237,9 +239,6 @@ module ldg_ingress_framer
       offered_q <= port_item && out_valid_o && !out_ready_i;
     end
   end
-  assign out_item_o = item_q;
-  assign out_group_o = group_q;
-  assign out_last_of_group_o = last_of_group;
 
   // Start-of-job beat in the hold register
   logic hold_cancelled;

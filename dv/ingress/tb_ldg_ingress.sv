@@ -1250,7 +1250,7 @@ module tb_ldg_ingress;
       // is cancelled while the RE waits, as for a descriptor rejected in the meantime. The RE
       // stays offered unchanged and is then taken whole with that beat.
       "cancelled_while_offered_rx": begin
-        gap_percent   = 0;
+        gap_percent = 0;
         ready_percent = 0;
         first = stimulus::make_job(146, MODE_MMSE, 2, ANT_64, 2, 1, 1, 120, 0);
         load(first, slot_a);
@@ -1278,7 +1278,7 @@ module tb_ldg_ingress;
 
       // Channel: the same on column 0, whose exponent is the bundle's
       "cancelled_while_offered_chan": begin
-        gap_percent   = 0;
+        gap_percent = 0;
         ready_percent = 0;
         first = stimulus::make_job(148, MODE_MMSE, 2, ANT_64, 1, 1, 1, 124, 0);
         load(first, slot_a);
@@ -1307,7 +1307,7 @@ module tb_ldg_ingress;
       // Layer symbols: item 1 of three comes from the port with another tag once item 0 has
       // left, and that tag is cancelled while the item waits for the sink
       "cancelled_while_offered_sym": begin
-        gap_percent   = 0;
+        gap_percent = 0;
         ready_percent = 100;
         first = stimulus::make_job(150, MODE_DOWNLINK, 4, ANT_32, 3, 1, 1, 128, 0);
         load(first, slot_a);
