@@ -994,6 +994,13 @@ on the valid. A start beat held over an abort is dropped only if its tag is
 an aborted job's, so it is taken when the next descriptor reuses a
 cancelled tag.
 
+Once an item is offered with its last beat waiting at the port, it stays
+offered until the sink takes it, because the dispatcher plans admission
+from the offered RE. A register set while such an item waits masks the
+look-up and the registered drop for that beat, so a tag cancelled by a
+rejected descriptor in that wait leaves the beat as data. Only an abort
+withdraws an offered item.
+
 Output side
 -----------
 

@@ -499,11 +499,12 @@ Errors
    * - beat of a cancelled tag
      - a beat without sof is dropped silently wherever it arrives, also as
        the beat after a first beat that was held over an abort, so a beat of
-       an aborted or rejected job never becomes data of another job. The
-       tag is checked when the beat is first offered as the end of an item,
-       and a tag cancelled while that item waits for the sink does not drop
-       the beat. A beat with sof ends a job it falls inside as above, and is
-       then dropped silently instead of being taken or counted
+       an aborted or rejected job never becomes data of another job. The one
+       exception is a beat that completes an item: its tag is checked in
+       the first cycle in which it waits at the port, and a tag cancelled by
+       a rejected descriptor later in that wait does not drop it. A beat
+       with sof ends a job it falls inside as above, and is then dropped
+       silently instead of being taken or counted
    * - abort (CTRL.ABORT)
      - every job in flight is stopped, closed with a record of status 3
        and removed from the block, as the Abort section describes, and

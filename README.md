@@ -435,12 +435,6 @@ their simulations.
   record that has not started yet, for example one held back by a full
   completion ring. The engine does not wait for it, although the section
   says that the block is then empty. No case covers it.
-- A beat that completes an item is offered to the dispatcher or the channel
-  buffer while it waits at its port. If its tag is cancelled in that wait by
-  a rejected descriptor (not an abort), the item is withdrawn without a
-  handshake, which the ingress and dispatcher assertions report. It needs a
-  lost start-of-job flag and a rejection of that very tag in the same wait,
-  and no test sends it.
 - The top-level check of an aborted job's record accepts any tag_errors and
   framing_errors from zero up to the job's full count, so a miscount in an
   aborted job's input statistics would pass it.
