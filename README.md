@@ -135,7 +135,7 @@ CI leaves the long runs to these targets, which are run by hand:
 | the same, worst hold slack, fast corner, register-to-macro write data counted apart | >= 0 ps | top level: no failing endpoint outside the counted class, lane alone +20.0 ps. Counted apart: -2.3 ps at worst, 7,243 pins at the top level and 4,096 in the lane, commit 604ebac | `make synth` |
 | channel buffer alone at the default configuration (288 bundles), worst setup slack before placement at WC / worst hold slack at BC | >= 0 ps at 3.0 ns | +1,238.3 ps / +1.3 ps, 285,484 cells and 160 macros, on the RTL before the register copies | `make synth-unit SYNTH_TOP=ldg_chan_buf` |
 | job engine alone at the default configuration, the same, with the layout's minimum input delay (30 ps) | >= 0 ps at 3.0 ns | +1,366.0 ps / +25.7 ps, 26,038 cells, on the current RTL. With no minimum input delay four register inputs driven straight from the input `start_beat_i` miss hold by 4.3 ps; at the top level the ingress's registers drive them | `INPUT_MIN=30 make synth-unit SYNTH_TOP=ldg_job_engine` |
-| ingress alone at the default configuration, the same, with no minimum input delay | >= 0 ps at 3.0 ns | +597.9 ps / +2.3 ps, 74,196 cells, on the current RTL. The worst path runs from input port to output port through the alignment (600 ps of port budget at each end); the worst path ending at a register has +975.9 ps, and the worst through the cancelled-tag look-up +975.9 ps | `make synth-unit SYNTH_TOP=ldg_ingress` |
+| ingress alone at the default configuration, the same, with no minimum input delay | >= 0 ps at 3.0 ns | +597.9 ps / +2.3 ps, 74,196 cells, on the current RTL. The worst path runs from input port to output port through the alignment (600 ps of port budget at each end); the worst path ending at a register has +975.9 ps, and the worst through the cancelled-tag look-up +975.9 ps. Measured on commit 4be7ba5, before the register that keeps an offered item, which adds one AND with a register output to the look-up path | `make synth-unit SYNTH_TOP=ldg_ingress` |
 | reorder buffer alone at the default configuration, the same | >= 0 ps at 3.0 ns | +1,236.3 ps / -2.3 ps, commit 2cd54ab, 83,670 cells and 82 macros. Every hold miss (5,170 pins) is a register into a macro's write data, the class that `make synth` counts apart. No address pin misses hold | `make synth-unit SYNTH_TOP=ldg_reorder` |
 | size of the full design | | 12,413,985 cells, 1,681,724 um^2, and 1,200 macros of 541,814 um^2 | `make synth` |
 
