@@ -21,18 +21,20 @@ carries version 1.0 in its low half (`sw/include/ldg_regs.h` decodes it),
 and the release will be marked once its sign-off items pass. Every feature
 of the requirements is built, and no data corruption or hang is known:
 every unit testbench, top-level case, proof and planted fault of `make ci`
-passes, and `make synth` passes at full size (setup met everywhere, worst
-+910.6 ps). These sign-off items are open, with their figures under Known
+passes, and `make synth` passed at full size on commit 604ebac (setup met
+everywhere, worst +910.6 ps). The ingress has changed since and was timed
+alone at full size again (+975.9 ps to its registers). These sign-off items are open, with their figures under Known
 issues:
 
 - `make pnr` fails. Of the single-lane build the pass tags, the rx queue,
-  the coordinate update, the residual update and the post-path are routed
-  clean at 4 antennas. The inner product, the result path, the channel
-  buffer and the rest of the lane (its own part since commit a12e40d) have
-  not finished a run on the current RTL.
+  the coordinate update, the inner product, the residual update, the
+  post-path and the result path are routed clean at 4 antennas. The
+  channel buffer, the layer tables, the stores and the rest of the lane
+  (the last three parts of their own since the lane was split below
+  40,000 cells a part) have not finished a run on the current RTL.
 - The top-level case has not run on a netlist yet. The netlist exists
-  (1,288,466 cells, `make pnr-synth-top-gates` on commit 571f16d), but its
-  Verilator build has not run.
+  (1,283,351 cells, `make pnr-synth-top-gates` on commit 5844d21), but its
+  Verilator build ran out of memory beside a layout.
 
 ## Features
 
@@ -302,7 +304,7 @@ builds.
 | inner product (`ldg_lane_dot`) | 4 antennas | 37,442 | none | passes: 37,118 of 37,118 nets routed, 0 DRC violations, setup +1,088.1 ps (WC) and +2,108.2 ps (BC), hold +64.9 ps (WC) and +19.4 ps (BC), clock insertion 142 to 183 ps (WC), 60 minutes with 4 threads (`PNR_CORES=4`), 14.3 GB, routed on commit 5844d21 (its RTL has not changed since). Its netlist leaves reset from X with every control output known |
 | residual update (`ldg_lane_resid`) | 4 antennas | 34,292 | none | passes: 34,336 of 34,336 nets routed, 0 DRC violations, setup +600.6 ps (WC) and +1,568.1 ps (BC), hold +36.1 ps (WC) and +23.1 ps (BC), clock insertion 135 to 167 ps (WC), 63 minutes, 10.4 GB, routed on commit 83a257f (its RTL has not changed since) |
 | post-path (`ldg_lane_post`) | 4 antennas | 22,494 | none | passes: 21,877 of 21,877 nets routed, 0 DRC violations, setup +651.2 ps (WC) and +1,505.7 ps (BC), hold +42.3 ps (WC) and +19.2 ps (BC), clock insertion 124 to 160 ps (WC), 81 minutes, 8.3 GB, routed on commit 83a257f (its RTL has not changed since) |
-| result path (`ldg_lane_result`) | 4 antennas | 32,527 | none | first run stopped at pin placement (7,434 ports, 4,496 positions at 40%). With the die sized for the ports (10%, density 0.30) the second run reached detailed routing, 20% with 0 violations, and was stopped there at 16.5 GB after 7 minutes, because it could not finish before the other runs needed its memory |
+| result path (`ldg_lane_result`) | 4 antennas | 32,527 | none | passes: 36,734 of 36,734 nets routed, 0 DRC violations (7,060, 1,210 and then 0 after the router's passes), setup +1,215.5 ps (WC) and +1,625.1 ps (BC), hold +70.0 ps (WC) and +39.4 ps (BC), clock insertion 184 to 272 ps (WC), 2 hours 18 minutes with 3 threads (`PNR_CORES=3`), peak 23.8 GB in detailed routing, with the die sized for its 7,434 ports (10%, density 0.30), routed on commit 5844d21 (its RTL has not changed since). Its netlist leaves reset from X with every control output known |
 | fill row and layer tables (`ldg_lane_tables`) | 4 antennas | 38,294 | none | not placed or routed yet. 9,932 ports, with pins on M4 to M7 one track apart, die 121.2 um square at 40%. Synthesis took about a minute and the floorplan 3 minutes (0.5 GB), with +1,647.6 ps of setup slack (WC) before placement. Its netlist leaves reset from X with every control output known |
 | column, symbol and z stores (`ldg_lane_stores`) | 4 antennas | 37,721 | 12 fakeregfile_32x46 | not placed or routed yet. 1,642 ports. Synthesis took under a minute (0.4 GB). It has no control output, so its netlist is not started from X |
 | rest of the lane (`ldg_lane` without its parts) | 4 antennas | 5,726 | none | not placed or routed yet. 3,839 ports, with pins on M4 to M7 one track apart. Synthesis took under a minute (0.3 GB). Its netlist leaves reset from X with every control output known. Before the layer tables and the stores were taken out it had 82,085 cells |
@@ -310,13 +312,16 @@ builds.
 `make pnr-gates` runs the channel-buffer testbench at `LDG_CFG_PNR` on the
 channel buffer's synthesized netlist, abort logic included, and starts the
 netlists of the channel buffer, the coordinate update, the rx queue, the
-inner product, the post-path, the result path and the rest of the lane from
-X in Icarus (the residual update has no control output). Before the register copies the
+inner product, the post-path, the result path, the layer tables and the rest of the lane from
+X in Icarus (the residual update and the stores have no control output). Before the register copies the
 channel buffer's netlist (75,348 cells) passed all 254 checks of its
 testbench, and every control output of the five netlists then checked was
 known after reset. The post-path's netlist of its routed run leaves reset
-with every control output known. The channel buffer's and the inner
-product's netlists have not been checked again since their RTL changed. `make pnr-gates` also synthesizes `ldg_top` at
+with every control output known. The netlists of the inner product and the
+result path from their routed runs on commit 5844d21, and those of the
+layer tables and the rest synthesized on the split lane, leave reset with
+every control output known. The stores have no control output. The channel
+buffer's netlist has not been checked again since its RTL changed. `make pnr-gates` also synthesizes `ldg_top` at
 `LDG_CFG_GATES` (one lane, 32 bundles, 16 antennas), runs the top-level
 case `gates_mmse_short` (an MMSE job of four REs with four 16-QAM layers,
 checked by the model) on its netlist in Verilator and starts that netlist
@@ -369,37 +374,32 @@ their simulations.
   paths, as it did in every routed block, but no layout of the full design
   exists to show it.
 - `make pnr` fails. The coordinate update, the pass tags, the rx queue,
-  the residual update and the post-path at 4 antennas are routed clean
-  (table above). The result path's first run stopped at pin placement
-  because its 7,434 ports did not fit around a die sized for its cells,
-  so its die is now sized for the ports. The second run reached 20% of
-  detailed routing with 0 violations but took 16.5 GB there and was
-  stopped, so a die this large may need the router's memory settings or
-  a smaller margin around the ports. The channel
-  buffer at 32 bundles finished global routing on the current RTL (commit
-  604ebac) and went on to detailed routing, which grew far past the 5.1 GB
-  that global routing had needed (19 GB resident and about 12 GB in swap at
-  70% of its first pass, 17,821 violations open, not finished). The machine's
-  24 GB then held no second heavy run, so the gate-level case below could
-  not be built. The inner product at 4 antennas reached 20% of detailed
-  routing with 0 violations before it was stopped, and has not run since
-  its adder tree was written as one generate (proved equal to the old
-  one). The rest of the lane (82,085 cells at 4 antennas, table above) is
-  its own part now but has not been placed, and at about 0.2 GB per 1,000
-  cells in the routed parts it would need more than 20 GB. The clock
-  insertion delay stays near a third of the period (820 to 1,156 ps at WC
-  in the channel buffer before its clock port was moved): the register
-  tree is delayed to match the macros spread around the die edge. Shorter
-  tree settings are in `syn/pnr/config.mk` but took only about 45 ps off in
-  a trial. The clock port is now placed in the middle of the bottom edge.
+  the inner product, the residual update, the post-path and the result
+  path at 4 antennas are routed clean (table above), the result path with
+  23.8 GB at its peak, which leaves no room for a second run beside it. The channel buffer
+  at 32 bundles finished global routing on commit 604ebac and went on to
+  detailed routing, which grew far past the 5.1 GB that global routing had
+  needed (19 GB resident and about 12 GB in swap at 70% of its first pass,
+  17,821 violations open, not finished). The layer tables and the stores
+  (each under 40,000 cells) and the rest of the lane are parts of their own
+  now but have not been placed. The detailed router's memory follows the
+  die more than its thread count: the result path held 16.4 GB at 20% of
+  its first pass with 3 threads, as it had with 8 (16.5 GB), and peaked at
+  22.6 GB. The clock insertion delay
+  stays near a third of the period (820 to 1,156 ps at WC in the channel
+  buffer before its clock port was moved): the register tree is delayed to
+  match the macros spread around the die edge. Shorter tree settings are in
+  `syn/pnr/config.mk` but took only about 45 ps off in a trial. The clock
+  port is now placed in the middle of the bottom edge.
 - The top-level case has not been run on a netlist. The hierarchical
   synthesis of `ldg_top` at `LDG_CFG_GATES` (`make pnr-synth-top-gates`)
-  finished on commit 571f16d in 1 hour 27 minutes at 4.1 GB: 1,288,466
-  cells, 263,948 um^2, 62 modules. The Verilator build of that netlist and
-  the X-start check in Icarus (`make pnr-gates-top`) did not run, because
-  the channel buffer's detailed routing held the machine's memory by then.
-  The netlist is of the RTL before the ingress and job engine changes of
-  the `make synth` section.
+  finished on commit 5844d21 in 1 hour 33 minutes at 4.1 GB: 1,283,351
+  cells, 263,673 um^2. The Verilator build of that netlist
+  (`make pnr-gates-top`) was still elaborating after 20 minutes at 11 GB
+  when the kernel ended it for memory, beside the result path's detailed
+  routing, so it needs the machine to itself and more than 11 GB. The
+  X-start check in Icarus runs after that build and did not run. The
+  netlist is of the RTL before the stream-rule changes of the ingress.
 - Assertions that restated the definition of the signal they check could
   not fail. Those of the engine, register file, ingress, admission,
   context sequencer, dispatcher, channel buffer, router, reorder buffer,
