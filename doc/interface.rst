@@ -294,14 +294,15 @@ tag, status and error code, and every other field is zero.
        (saturating count)
    * - 22..23
      - zero_columns
-     - flagged (bundle, layer) pairs
+     - flagged (bundle, layer) pairs (saturating count)
    * - 24..25
      - framing_errors
      - input items padded or dropped because TLAST came early or late
+       (saturating count)
    * - 26..27
      - tag_errors
      - input beats dropped because their start-of-job flag or tag was not
-       the expected one
+       the expected one (saturating count)
    * - 28..31
      - cycles
      - ``c_last - c_first``. c_first is the cycle in which the job's first
@@ -322,7 +323,7 @@ Registers
 ---------
 
 All registers are 32 bits. Unlisted offsets read as zero and respond with
-PSLVERR. The block inserts no wait states, so PREADY is high in every
+PSLVERR, and a write to one changes nothing. The block inserts no wait states, so PREADY is high in every
 access phase outside reset.
 
 .. list-table::
@@ -474,7 +475,10 @@ Errors
    * - AXI4 error response on a record write
      - IRQ_STATUS.ERROR together with JOB_DONE, ERROR_INFO with
        ``ERR_AXI_WRITE``, and the ring halts. CPL_PROD and JOBS_DONE still
-       advance past the record
+       advance past the record. When the failed write is the record of a
+       rejected descriptor, the block reports one error, not two: ERROR
+       rises once at that response and ERROR_INFO holds ``ERR_AXI_WRITE``
+       with the descriptor's index
    * - TLAST early or late on an input
      - counted in framing_errors and flagged, once per item padded or
        dropped. An item cut short by an early TLAST is completed with zeros
