@@ -113,6 +113,7 @@ CI leaves the long runs to these targets, which are run by hand:
 | --- | --- |
 | `make perf` | throughput and latency at U = 8, K = 3, B = 64, with the channel preloaded and with three slots streamed back to back, over bundle sizes |
 | `make accuracy` | the top-level RTL on 10,080 REs per SNR point and 10,080 precoded vectors, BER from the LLR signs that left the design and the precoder error, every beat checked against the model |
+| `make soak` | random top-level cases of group `soak` (`SOAK_CASES`, 300 by default, from `soak_<SOAK_FIRST>`, `SOAK_JOBS` at a time), each drawing jobs of every mode and size, aborts, resets, input framing errors, stream gaps, backpressure, AXI4 latency and small rings from its name, every beat and record checked against the model |
 | `make synth` | the full design through the stock flow's synthesis on ASAP7, timed before placement |
 | `make pnr` | place and route of the reduced-size units on ASAP7 |
 
