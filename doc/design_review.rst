@@ -228,3 +228,127 @@ The faults found are below.
      - Text corrected. The buffer's handshake assertion allows a withdrawal
        for an aborted slot only.
      - channel-buffer unit test (abort cases), ``abort_table_writeback``
+
+RTL review of the lane arithmetic and the output side
+-----------------------------------------------------
+
+The lane's arithmetic path and the output units were read line by line
+against the arithmetic and interface specifications, for sign-off at 3.0 ns.
+The files read in full are ``ldg_lane`` and every ``ldg_lane_*`` part,
+``ldg_recip``, ``ldg_cmul``, ``ldg_demap``, ``ldg_demap_layer``,
+``ldg_precode_out``, ``ldg_out``, ``ldg_re_sat_count`` and the seven
+``ldg_formatter*`` modules. ``ldg_recip_tables`` was not read entry by
+entry. Instead all 4,096 entries were recomputed from the two table
+formulas of the arithmetic specification with a short script, and every
+entry matches.
+
+Every width, rounding, saturation and clamp of the inner product, the
+coordinate and residual updates, the post-path, the reciprocal, the
+demapper, the SINR accumulators and the precoder output agrees with the
+specification, including the box and MMSE rules, the downlink operand and
+its symbol scale, the per-layer modulation and LLR scale, the zero-column
+and zero-RE cases and the bit-order table. We found no wrong result, hang,
+loss or duplication. The valid/ready and abort paths follow the
+architecture, and every control register that holds state has the
+active-low asynchronous reset, with the exception in DR21. Timing was
+judged with the slow-corner rule of thumb of about 1.1 ns for a 32-bit add
+and 1.5 ns for a 16 x 16 multiply, and compared with the synthesis figures
+in the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR18
+     - A copy of ``ldg_lane_post`` whose exponent clamp lets values above
+       127 through unclamped (w_exp of a bundle with c near +250 then reads
+       -1 instead of 127) passes all 37 lane tests. Random jobs keep c
+       within about 5 of zero and k_reg well inside the regularizer's
+       alignment, so the clamps of w_exp and rho_exp, the box radius at 0
+       and 32767, and the saturation and vanishing of R_reg were exercised
+       only in the reference model.
+     - medium
+     - The RTL matches the specification on these paths and is unchanged.
+       The new lane test moves e_ref, e_h and inv_reg_exp to their limits
+       after the stimulus is built, aims k_reg at the edges of the
+       regularizer's alignment, and checks every table entry and result
+       bit for bit against the model. It also fails unless it reaches at
+       least eight clamped exponents and eight box radii at 0 or 32767.
+       It fails on the copy above and passes on the design.
+     - lane test ``exponent_extremes``, in the full-size and the
+       four-antenna lane builds
+   * - DR19
+     - By the rule of thumb these lane stages hold more than one wide add,
+       or a multiply with an add or a wide select ahead of it: the inner
+       product's tree (two 36-bit levels in each of stages 4 to 6), the
+       residual update's complex combine followed by the rounding increment
+       in ``ldg_cmul`` (stage 13), the coordinate update's d_shift barrel
+       shift with the 41-bit rounding add and saturation (stage 10), its
+       sum, clip and three-input delta (stage 11), the one-hot z_u select
+       ahead of the gain multiply (stage 9) and the rounding add and
+       saturation of G (stage 7), and the post-path's modulation and kappa
+       look-up ahead of the 16 x 18 weight multiply (stage 19).
+     - low
+     - No change. Synthesis at the slow corner on commit 604ebac gives the
+       lane +1,277.6 ps at 3.0 ns, the coordinate update being its worst
+       part and every other part above +1,376 ps, so the rule of thumb is
+       far more pessimistic than the library. The lane's logic has not
+       changed since that commit. Layouts exist for the lane
+       parts, and a timing-only change would cost a new layout without
+       need. The stages are listed so that the routed results can be read
+       against them.
+     - ``make synth-lane``, ``make synth``, the routed lane parts
+   * - DR20
+     - On the output side the same rule flags the demapper's slicing (a
+       19-bit rounding add, the level clamp, the run arithmetic and a
+       20-bit compare in stage 4), its distance term (a 20-bit add into a
+       7 x 20 multiply, stage 5), the 50-bit and 49-bit rounding adds with
+       their clamps (stages 3 and 8), the SINR term, where a 33-bit partial
+       sum feeds a three-operand 64-bit add in one stage, and the precoder
+       output's slot look-up ahead of its 16 x 18 gain multiply.
+     - low
+     - No change. The output side has +1,194.6 ps at the top level on
+       commit 604ebac. It has no layout of its own, so if the routed top
+       level misses timing, the slicing stage and the SINR term are the
+       first to split.
+     - ``make synth``
+   * - DR21
+     - ``symbol_write_q`` in ``ldg_lane``, the symbol store's write enable,
+       has no reset. If reset is asserted between clock edges while it is
+       set, the first edge in reset writes the rx queue's output into the
+       symbols of context 0.
+     - low
+     - No change. Every RE writes its layer symbols at its first pass, five
+       cycles before any pass of it reads them, so the stray write changes
+       no result. It departs from the rule that control state is reset and
+       should take the reset when the lane's RTL next changes for another
+       reason.
+     - lane tests ``downlink`` and ``abort_pre_downlink``, which run
+       downlink REs after reset
+   * - DR22
+     - Several assertions cannot fail in simulation because they restate
+       their own definition. The copy checks in ``ldg_lane_update``,
+       ``ldg_lane_dot``, ``ldg_lane_resid``, ``ldg_lane``,
+       ``ldg_lane_stores``, ``ldg_lane_tables``, ``ldg_demap``, ``ldg_out``,
+       ``ldg_precode_out``, ``ldg_formatter_llr``, the head copies of
+       ``ldg_formatter_fifo`` and the head and offer copies of
+       ``ldg_formatter_skid`` compare registers loaded from one expression
+       in the same cycle, and the netlist simulations leave them out. ``ldg_lane_post`` checks that the gain is
+       at most one right after assigning one or a value clamped below it,
+       ``ldg_recip`` that a zero input gives zero after forcing it, and the
+       lane's box check compares the clipped z with the radius it was
+       clipped to, so it can catch only a misaligned radius delay.
+     - low
+     - No change, since checks are only ever added. They still catch an
+       edit that gives one copy another input, which is their only use.
+       The checks that compare two encodings (the one-hot pointer copies of
+       ``ldg_lane_fifo``, the read-ahead fill copies of
+       ``ldg_formatter_fifo``, the payload mode copies of
+       ``ldg_lane_result`` against the job) can fail and are kept as they
+       are.
+     - none needed

@@ -63,6 +63,13 @@ module tb_ldg_lane;
   localparam int ChanClamp = 6;
   localparam int ChanSaturate = 7;
 
+  // Exponent corners, applied to a job and its bundles after the stimulus is built. The lane
+  // sees the exponents only through c, k_reg and the SINR exponent, so the mantissas stay valid.
+  localparam int ExpNone = 0;
+  localparam int ExpHighC = 1;
+  localparam int ExpLowC = 2;
+  localparam int ExpRegular = 3;
+
   // Residual headroom case, in 64-QAM levels: one Q4.11 unit of z is one level
   localparam int HeadroomEh = -2;
   localparam int HeadroomEref = -3;
@@ -94,6 +101,7 @@ module tb_ldg_lane;
     int channel;
     real pre_fraction;
     bit out_symbols;
+    int exponents;
   } job_spec_t;
 
   typedef cplx_t [Antennas-1:0] rx_vector_t;
@@ -294,6 +302,8 @@ module tb_ldg_lane;
   int table_writes;
   int corner_pow2;
   int corner_top;
+  int exp_clamps;
+  int radius_edges;
 
   // Abort
   int abort_trigger;
@@ -743,6 +753,54 @@ module tb_ldg_lane;
     end
   endfunction
 
+  // ExpHighC and ExpLowC put c near +250 and -250 (w_exp, rho_exp and the box radius clamp, and
+  // R_reg saturates or vanishes). ExpRegular aims k_reg of each bundle at the edges of the
+  // regularizer's alignment: saturation at 36 and just above a 16-bit left shift, and the last
+  // right shifts that still round to one or already give zero.
+  function automatic void apply_exponents(int j, int first_bundle, int bundles);
+    int k_even[4] = '{36, 20, -16, 0};
+    int k_odd[4] = '{21, 37, -17, -15};
+    int reg_exp;
+    int target;
+    int e_h;
+    for (int i = 0; i < bundles; i++) begin
+      int b;
+      b = first_bundle + i;
+      case (specs[j].exponents)
+        ExpHighC: begin
+          jobs[j].e_ref = exp_t'(127);
+          bundle_eh[b] = -128 + i % 3;
+        end
+        ExpLowC: begin
+          jobs[j].e_ref = exp_t'(-128);
+          bundle_eh[b] = 127 - i % 3;
+          jobs[j].inv_reg_exp = exp_t'(100);
+        end
+        ExpRegular: begin
+          reg_exp = signed_exp(jobs[j].reg_exp);
+          target = (reg_exp % 2 == 0) ? k_even[i%4] : k_odd[i%4];
+          e_h = (reg_exp + 2 * bundle_n[b] + 16 - target) / 2;
+          if (e_h < -128 || e_h > 127) fail($sformatf("bundle %0d: e_h %0d out of range", b, e_h));
+          bundle_eh[b] = e_h;
+        end
+        default: ;
+      endcase
+      preprocess_bundle(bundle_cols[b], jobs[j], bundle_eh[b], bundle_n[b], bundle_table[b],
+                        bundle_zeros[b]);
+      for (int u = 0; u < specs[j].layers; u++) begin
+        if (bundle_table[b][u].zero) continue;
+        if (bundle_table[b][u].w_exp inside {exp_t'(127), exp_t'(-128)} ||
+            bundle_table[b][u].rho_exp inside {exp_t'(127), exp_t'(-128)}) begin
+          exp_clamps++;
+        end
+        if (specs[j].mode == MODE_BOX &&
+            bundle_table[b][u].box_radius inside {16'sd0, 16'sd32767}) begin
+          radius_edges++;
+        end
+      end
+    end
+  endfunction
+
   function automatic void build_stimulus();
     int first_bundle;
     int first_re;
@@ -751,6 +809,8 @@ module tb_ldg_lane;
     re_count = 0;
     corner_pow2 = 0;
     corner_top = 0;
+    exp_clamps = 0;
+    radius_edges = 0;
     for (int j = 0; j < job_count; j++) begin
       spec = specs[j];
       jobs[j] = make_job(spec, j);
@@ -777,6 +837,7 @@ module tb_ldg_lane;
         re_count++;
       end
       job_res_left[j] = re_count - first_re;
+      if (spec.exponents != ExpNone) apply_exponents(j, first_bundle, spec.bundles);
     end
     check_stimulus_width();
   endfunction
@@ -1824,6 +1885,7 @@ module tb_ldg_lane;
     spec.channel = ChanRayleigh;
     spec.pre_fraction = 0.5;
     spec.out_symbols = 0;
+    spec.exponents = ExpNone;
     return spec;
   endfunction
 
@@ -2203,6 +2265,34 @@ module tb_ldg_lane;
         spec.pre_fraction = 1.0;
         specs[0] = spec;
       end
+      "exponent_extremes": begin
+        spec.layers = 6;
+        spec.bundles = 3;
+        spec.res_per_bundle = 3;
+        spec.interleave = 1;
+        spec.exponents = ExpHighC;
+        specs[0] = spec;
+        spec.exponents = ExpLowC;
+        spec.out_symbols = 1;
+        specs[1] = spec;
+        spec.mode = MODE_BOX;
+        spec.out_symbols = 0;
+        spec.exponents = ExpHighC;
+        specs[2] = spec;
+        spec.exponents = ExpLowC;
+        specs[3] = spec;
+        spec.mode = MODE_MMSE;
+        spec.bundles = 4;
+        spec.exponents = ExpRegular;
+        spec.snr_db = 20.0;
+        specs[4] = spec;
+        spec.snr_db = 17.0;
+        specs[5] = spec;
+        spec.mode = MODE_DOWNLINK;
+        spec.layers = 5;
+        specs[6] = spec;
+        job_count = 7;
+      end
       "mixed_modes": begin
         specs[0]  = random_spec(MODE_MMSE);
         specs[1]  = random_spec(MODE_DOWNLINK);
@@ -2462,6 +2552,11 @@ module tb_ldg_lane;
                corner_pow2, corner_top);
       if (corner_pow2 < 4 || corner_top < 4) fail("too few reciprocal corner inputs");
     end
+    if (specs[0].exponents != ExpNone) begin
+      $display("lane %s: %0d clamped exponents, %0d box radii at 0 or full scale", test_name,
+               exp_clamps, radius_edges);
+      if (exp_clamps < 8 || radius_edges < 8) fail("too few exponent corners");
+    end
     if (abort_trigger != AbortNone && !abort_finished) fail("the abort never started or ended");
     if (eager_fill && fill_after_load != 1) begin
       fail($sformatf(
@@ -2526,6 +2621,7 @@ module tb_ldg_lane;
       "downlink_clamp",
       "downlink_saturation",
       "mixed_modes",
+      "exponent_extremes",
       "refill_after_emit",
       "idle_fields",
       "residual_headroom",

@@ -58,6 +58,7 @@ Coverage is collected from the full-size lane only.
 | downlink_clamp | downlink, 16 layers at B = 64, where G of a pass falls below -256 and S' - G rises above 256, so that both the lower saturation of G and the upper clamp of the operand D are used. The first 15 columns are weak Rayleigh-like columns (0.7 per component) and the last is full scale, and every symbol component is full scale (+-16, which is S' at s_shift 0). After the weak layers' first passes the model's t is known, and the last column takes, on each antenna, the full-scale sign opposite to t's I and Q parts, so its first G_I is -4 (abs(t_I) + abs(t_Q)) summed over the antennas and divided by B, while its symbol's I part is +16. The testbench replays the model's passes of every RE and fails unless G goes below -256 before its saturation and S' - G above 256 before the operand's. Its two bundles reach -299 and -351 without saturating t, so the residual invariant still holds. |
 | downlink_saturation | downlink, 16 layers at B = 64 and three iterations, on a channel close to rank one: every column is full scale on antenna 0 (+-4 in each part, signs drawn per layer) and weak elsewhere (0.25 per component). Each layer's symbol is full scale along conj(h_u) on antenna 0, turned by the same random quarter turn for every layer of an RE, so the first steps clamp v at 16 and add up on antenna 0 until t saturates there. The testbench fails unless every RE saturates t, checks every result bit for bit and leaves the saturated components out of the invariant. In both builds each RE saturates one component of t, and the log reports that none of them saturates the precoder output at the test's amplitude target. |
 | mixed_modes | MMSE, downlink and box jobs back to back |
+| exponent_extremes | the exponent paths of preprocessing at their limits, on Rayleigh channels whose exponents are moved after the stimulus is built (the lane sees them only in c, k_reg and the SINR exponent). Two MMSE and two box jobs put c near +250 and -250, so w_exp and rho_exp clamp at 127 and -128, the box radius is 0 or 32767, and R_reg saturates or vanishes. Two MMSE jobs and one downlink job pick each bundle's e_h so that k_reg lands on 36, 20, -16 and 0 (even reg_exp) or 21, 37, -17 and -15 (odd), the edges of the regularizer's alignment. The testbench fails unless at least eight entries have a clamped exponent and eight box entries a radius at 0 or 32767. |
 | refill_after_emit | a quarter refilled in the cycle after its last user's emit pass |
 | idle_fields | random field values on `PASS_NONE` commands, except first, which drops the rx queue head |
 | residual_headroom | box mode, 64-QAM, two layers, eight iterations: h1 is 1 on antennas 0..62 and -1 on antenna 63, h2 is 3.1 on antenna 63 only, and both layers send level 7. The first step leaves 21.4 on antenna 63, beyond a Q4.11 residual. Besides the bit-exact check, both z must come out within 0.05 of 7/sqrt(42) in unit power, checked in real arithmetic. The case works in level units (z of 7.0 is level 7, c = -3), so the box radius of 8.64 levels leaves the solution inside the box. |
