@@ -240,7 +240,11 @@ The files read in full are ``ldg_lane`` and every ``ldg_lane_*`` part,
 ``ldg_formatter*`` modules. ``ldg_recip_tables`` was not read entry by
 entry. Instead all 4,096 entries were recomputed from the two table
 formulas of the arithmetic specification with a short script, and every
-entry matches.
+entry matches. The demapper's slicer was also swept once over every Q4.11
+value of x for each modulation, comparing its D_j of both axes with the
+model's search over all levels, and all 1,310,720 of them agree. Neither
+check is in the suite, because ``make lint-tables`` and the demapper's
+random cases cover the same logic.
 
 Every width, rounding, saturation and clamp of the inner product, the
 coordinate and residual updates, the post-path, the reciprocal, the

@@ -755,8 +755,8 @@ module tb_ldg_lane;
 
   // ExpHighC and ExpLowC put c near +250 and -250 (w_exp, rho_exp and the box radius clamp, and
   // R_reg saturates or vanishes). ExpRegular aims k_reg of each bundle at the edges of the
-  // regularizer's alignment: saturation at 36 and just above a 16-bit left shift, and the last
-  // right shifts that still round to one or already give zero.
+  // regularizer's alignment: 20, the largest shift that still fits 36 bits, 21, 36 and 37, which
+  // saturate, and -15, -16 and -17, where the rounded mantissa goes from one to zero.
   function automatic void apply_exponents(int j, int first_bundle, int bundles);
     int k_even[4] = '{36, 20, -16, 0};
     int k_odd[4] = '{21, 37, -17, -15};
