@@ -744,6 +744,43 @@ dropped beat of a missing TLAST in the cycle it is taken, at the edge too,
 and takes a start beat that cuts a job at once, so the cut cases check
 exact counts at every offset.
 
+Error counts at their limit
+---------------------------
+
+The record's error counts are 16 bits wide and stop at 65,535 (interface
+specification, Completion record). The ingress testbench drives
+framing_errors and tag_errors of one job past that limit. Each case takes
+about 65,000 cycles of the testbench's 100,000-cycle watchdog, so it runs
+as a simulation of its own after the main one, with the same build. The
+testbench expects the smaller of the errors it has caused and 65,535. It
+reads the slot's count once the sources have drained at 65,534, 65,535
+and 65,541 errors, so a count that stops one early or one late fails as
+well as one that wraps. The job's final counts are then checked as in
+every other case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - case
+     - stimulus
+     - counts checked
+   * - ``saturating_framing``
+     - downlink job of two symbols with one subcarrier. The layer-symbol
+       beat of symbol 0 has no TLAST, and 65,541 beats follow up to the
+       next TLAST, each dropped as one item
+     - framing_errors 65,534, 65,535 and 65,535, tag_errors 0
+   * - ``saturating_tags``
+     - uplink job that waits for its first beats, with start beats of a tag
+       that no job has, in turn on the received vectors and the channel
+     - tag_errors 65,534, 65,535 and 65,535, framing_errors 0
+
+zero_columns has the same 16-bit saturation in the channel buffer, but no
+job can reach it. A job flags each of its (bundle, layer) pairs at most
+once, so the count never passes bundles times layers, which is 288 x 16
+= 4,608 at the largest configuration. No test reaches its limit, and none
+can.
+
 Downlink saturation
 -------------------
 

@@ -904,6 +904,32 @@ module tb_ldg_ingress;
 
   string only_case;
 
+  // Error counts of the record stop at 65,535. The cases that drive them there check the count
+  // on each side of the limit, and run in their own simulations because of their length.
+  localparam int unsigned CountMax = 65535;
+  localparam int unsigned CountSteps[3] = '{CountMax - 1, CountMax, CountMax + 6};
+
+  function automatic int saturated_count(input int count);
+    return count > int'(CountMax) ? int'(CountMax) : count;
+  endfunction
+
+  task automatic check_count(input int slot, input string what, input int seen, input int want);
+    check(seen == want, $sformatf("slot %0d: %0d %s, expected %0d", slot, seen, what, want));
+  endtask
+
+  // Every beat queued at the sources taken, for queues of any length
+  task automatic wait_sources(input int limit);
+    int waited;
+    waited = 0;
+    while ((stim.rx_beats.size() != 0 || stim.chan_beats.size() != 0 ||
+            stim.sym_beats.size() != 0 || rx.tvalid || chan.tvalid || sym.tvalid) &&
+           waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < limit, "beats left at the sources");
+  endtask
+
   task automatic run_case(input string name);
     job_t first;
     job_t second;
@@ -922,6 +948,9 @@ module tb_ldg_ingress;
     job_t third;
     int slot_c;
     int saturations_third;
+    int dropped;
+    int seen;
+    bit last;
 
     $display("ingress: case %s", name);
     case (name)
@@ -1623,6 +1652,57 @@ module tb_ldg_ingress;
         stim.expect_sym(second, slot_b, 0, 0, symbols);
         for (int c = 1; c < 4; c++) stim.expect_sym(second, slot_b, 0, c, '0);
         finish(slot_b, 0, 3, 0);
+      end
+
+      // Layer symbols: symbol 0 misses its TLAST and the beats after it are dropped, one
+      // framing error each, until the count has passed its 16-bit limit
+      "saturating_framing": begin
+        first = stimulus::make_job(190, MODE_DOWNLINK, 2, ANT_16, 1, 1, 2, 190, 0);
+        gap_percent = 0;
+        ready_percent = 100;
+        load(first, slot_a);
+        stim.clean_channel(first, slot_a);
+        symbols = layer_vec_t'(stim.random_vector());
+        stim.push_sym(symbols, 1'b1, 190, 1'b0);
+        stim.expect_sym(first, slot_a, 0, 0, symbols);
+        dropped = 0;
+        foreach (CountSteps[i]) begin
+          for (; dropped < CountSteps[i]; dropped++) begin
+            last = i == $size(CountSteps) - 1 && dropped == CountSteps[i] - 1;
+            stim.push_sym('0, 1'b0, 190, last);
+          end
+          wait_sources(80000);
+          wait_cycles(4);
+          seen = int'(stats[slot_a].framing_errors);
+          check_count(slot_a, "framing errors", seen, saturated_count(dropped));
+        end
+        symbols = layer_vec_t'(stim.random_vector());
+        stim.push_sym(symbols, 1'b0, 190, 1'b1);
+        stim.expect_sym(first, slot_a, 1, 0, symbols);
+        finish(slot_a, 0, saturated_count(dropped), 0);
+      end
+
+      // Start beats of a tag that no job has, on the received vectors and the channel at once,
+      // while the job waits for its first beats. Each one is a tag error.
+      "saturating_tags": begin
+        first = stimulus::make_job(192, MODE_MMSE, 1, ANT_16, 1, 1, 1, 192, 0);
+        gap_percent = 0;
+        ready_percent = 100;
+        load(first, slot_a);
+        dropped = 0;
+        foreach (CountSteps[i]) begin
+          for (; dropped < CountSteps[i]; dropped++) begin
+            if (dropped % 2 == 0) stim.stray_rx(193, 1);
+            else stim.stray_chan(193, 1);
+          end
+          wait_sources(80000);
+          wait_cycles(4);
+          seen = int'(stats[slot_a].tag_errors);
+          check_count(slot_a, "tag errors", seen, saturated_count(dropped));
+        end
+        saturations = stim.clean_uplink(first, slot_a);
+        stim.clean_channel(first, slot_a);
+        finish(slot_a, saturations, 0, saturated_count(dropped));
       end
 
       default: fail($sformatf("no case %s", name));

@@ -76,13 +76,19 @@ def main():
     else:
         gate_files = changed_files
 
-    # Registers pair up by name, so equiv_simple and equiv_induct give an unbounded proof
+    # Registers pair up by name, so equiv_simple and equiv_induct give an unbounded proof.
+    # equiv_struct first pairs the cells that the two sides share, so that SAT never has to
+    # match two copies of a multiplier or shifter. Its pairs are only further cells to prove,
+    # so a wrong pair leaves the proof unproven and never passes it. Multiplexers are paired
+    # forwards only, because pairing them backwards pairs the select of a mutated compare
+    # even where the two selects differ and the outputs are still equal.
     script = work / f"{top}.ys"
     script.write_text(side("gold", top, gold_files) + "design -stash gold\n" +
                       side("gate", top, gate_files) +
                       "design -copy-from gold -as gold gold\n"
                       "equiv_make gold gate equiv\n"
                       "hierarchy -top equiv\n"
+                      "equiv_struct -icells -fwonly $mux -fwonly $pmux\n"
                       "equiv_simple\n"
                       "equiv_induct\n"
                       "equiv_status -assert\n")

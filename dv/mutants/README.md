@@ -2,7 +2,7 @@
 
 A mutant is a deliberate bug in the RTL. We plant one fault on one line, run the test that should notice it, and count the mutant as killed when that test fails. The mutants measure the tests, not the design. They are never part of the product: no define, parameter or switch in `rtl/` turns one on, and each mutant is applied only to a copy of the design under `build/mutants/<id>/`.
 
-The set is 30 faults drawn once with `shuf` across the units, half on control lines and half on datapath lines. Twelve more were planted by hand (see below). They are kept in `table.tsv`, which is committed before any mutant is run. A row leaves the table only when its mutant does not build or its line is gone, and later draws only add rows.
+The set is 30 faults drawn once with `shuf` across the units, half on control lines and half on datapath lines. Seventeen more were planted by hand (see below). They are kept in `table.tsv`, which is committed before any mutant is run. A row leaves the table only when its mutant does not build or its line is gone, and later draws only add rows.
 
 ## Table
 
@@ -99,13 +99,13 @@ scripts/mutants_equiv.py m034 --out build/equiv --timeout 900
 
 A proven mutant gets a row in `equivalent.tsv` with its id, the method and the command that proved it. The run script then reports that mutant as `equivalent` when it survives. A proof holds for the RTL it was run on, so it is run again whenever the module or anything it instantiates changes, and the row is dropped if it no longer passes.
 
-A module whose hierarchy is too large for eqy can be proven on its own with `dv/mutants/equiv_scoped.py`. It elaborates the module with `read_slang --keep-hierarchy`, turns every submodule instance into ports of the module (`expose -evert`), so that the submodules' outputs are inputs shared by both designs and their inputs are outputs that must match, and proves the two designs equal with Yosys's `equiv_make`, `equiv_simple` and `equiv_induct`. Registers pair up by name, so a proof that leaves no `$equiv` cell unproven holds at every depth. The script also runs in a mutant's copy, where the file holds the new text, by putting the old text back for the gold design. `make mutant-equiv-<id>` runs it, and a mutant proven this way names that target as its test, so `make mutants` runs the proof in the mutant's copy and reports the mutant as equivalent.
+A module whose hierarchy is too large for eqy can be proven on its own with `dv/mutants/equiv_scoped.py`. It elaborates the module with `read_slang --keep-hierarchy`, turns every submodule instance into ports of the module (`expose -evert`), so that the submodules' outputs are inputs shared by both designs and their inputs are outputs that must match, and proves the two designs equal with Yosys's `equiv_make`, `equiv_struct`, `equiv_simple` and `equiv_induct`. Registers pair up by name, so a proof that leaves no `$equiv` cell unproven holds at every depth. `equiv_struct` pairs the cells that both sides share before any SAT call, because `equiv_simple` alone tries to match two copies of every multiplier and shifter by SAT (in `ldg_lane_post` it was still on one multiplier's outputs when it was stopped after five minutes). Each pair it makes is one more `$equiv` cell to prove, so a wrong pair can only leave the proof unproven. Multiplexers are paired forwards only, since a backward pair on a mutated compare would join two select signals that differ while the multiplexer outputs are equal. The script also runs in a mutant's copy, where the file holds the new text, by putting the old text back for the gold design. `make mutant-equiv-<id>` runs it, and a mutant proven this way names that target as its test, so `make mutants` runs the proof in the mutant's copy and reports the mutant as equivalent.
 
 A unit's share of the table joins CI (its `ci` column becomes `yes`) in the same change in which its own tests first pass.
 
 ## Rows planted by hand
 
-Rows m039 to m050 were not drawn. They were planted by hand, with the same operators, on behaviours that no drawn row reached: table entries, rounding and saturation edges, counts at their limits, the register decode, the channel normalization and ring wrap. Each was first run against the unit test as it stood. Those that survived got a stronger test, written from the specification, and stay in the table as its check.
+Rows m039 to m055 were not drawn. They were planted by hand, with the same operators, on behaviours that no drawn row reached: table entries, rounding and saturation edges, counts at their limits, the register decode, the channel normalization and ring wrap. Each was first run against the unit test as it stood. Those that survived got a stronger test, written from the specification, and stay in the table as its check.
 
 | id | fault | survived the earlier test | killed by |
 | --- | --- | --- | --- |
@@ -119,6 +119,10 @@ Rows m039 to m050 were not drawn. They were planted by hand, with the same opera
 | m048 | an aligned component of exactly -32768 counted as saturated | no | the ingress test |
 | m049 | the aligned regularizer is dropped at a shift of exactly -16 | no | lane test `full_scale` |
 | m050 | the reorder output ring wraps one entry early | no | the reorder test |
+| m051 | the ingress's framing and tag error counts wrap to zero past 65535 instead of holding there (both counts share the saturating add) | yes | the ingress cases `saturating_framing` and `saturating_tags`, each on its own |
+| m052 | the LLR formatter keeps one 16-bit unit more per layer than the layer fills | yes | none, see below |
+| m053, m054 | the lane's exponent clamp also taken at exactly 127 or -128 | yes | none, proven equivalent (see below) |
+| m055 | the lane's smallest lead over a bundle also replaced by an equal lead | yes | none, proven equivalent (see below) |
 
 ## Loop bound one past the end
 
@@ -128,7 +132,21 @@ So no test can kill it by behavior that the standard defines. The unit test used
 
 | mutant | module | `$equiv` cells proven | time |
 | --- | --- | --- | --- |
-| m018 | `ldg_ingress`, 4 submodule instances cut out | 18,472 | 17 s |
+| m018 | `ldg_ingress`, 4 submodule instances cut out | 15,711 | 6 s |
+
+## Boundaries that give the same value
+
+m053 and m054 move the bounds of `clamp_exp` in `ldg_lane_post` onto the limits themselves. At exactly 127 the clamped branch returns 127 and the plain branch returns the value, which is 127, and the same holds at -128. m055 lets an equal lead replace the bundle's smallest lead `lead_min`, which leaves it unchanged. No test can tell any of the three from the original, and each is proven equivalent with `dv/mutants/equiv_scoped.py`. As a check of the method, the same proof fails for a clamp at 128 (16 cells unproven), at -129 (16) and for a lead kept when it is larger (6).
+
+| mutant | module | `$equiv` cells proven | time |
+| --- | --- | --- | --- |
+| m053 | `ldg_lane_post`, 8 submodule instances cut out | 1,032 | 3 s |
+| m054 | `ldg_lane_post`, 8 submodule instances cut out | 1,032 | 3 s |
+| m055 | `ldg_lane_post`, 8 submodule instances cut out | 1,000 | 1 s |
+
+## LLR pack keep, equal only beside the demapper
+
+m052 changes the keep flag of the LLR formatter's pack from `<` to `<=`, so each active layer keeps the unit just past its last one, and every inactive layer keeps its unit 0. The extra unit moves down by its own layer's gap and ends where the next layer's first unit ends, or past the RE's bytes after the last layer, and the compactor ORs the two. The demapper writes zeros into every unit past a layer's modulation and into every inactive layer (`ldg_demap_layer`), so the OR changes no bit at the ports, and no test at the ports can kill it. Its scoped proof was run and stops in elaboration at the RAM macro behind the formatter's queue, which `rtl/ldg.f` does not list. It could not pass in any case, because with the pack cut out it compares the keep flags at the pack's inputs, and those differ. A proof would need the demapper and the rule that a slot's job fields hold while its REs are in flight. It has neither a proof nor a waiver, so it is reported as survived and `make mutants` fails on it.
 
 ## Rows that left the table
 
