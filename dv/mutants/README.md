@@ -105,7 +105,7 @@ A unit's share of the table joins CI (its `ci` column becomes `yes`) in the same
 
 ## Rows planted by hand
 
-Rows m039 to m055 were not drawn. They were planted by hand, with the same operators, on behaviours that no drawn row reached: table entries, rounding and saturation edges, counts at their limits, the register decode, the channel normalization and ring wrap. Each was first run against the unit test as it stood. Those that survived got a stronger test, written from the specification, and stay in the table as its check.
+Rows m039 to m055 were not drawn. They were planted by hand, with the same operators, on behaviours that no drawn row reached: table entries, rounding and saturation edges, counts at their limits, the register decode, the channel normalization and ring wrap. Each was first run against the unit test as it stood. Those that survived got a stronger test, written from the specification, or a proof of equivalence, and stay in the table as its check. m052 has neither yet (see below).
 
 | id | fault | survived the earlier test | killed by |
 | --- | --- | --- | --- |
