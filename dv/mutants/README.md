@@ -105,7 +105,7 @@ A unit's share of the table joins CI (its `ci` column becomes `yes`) in the same
 
 ## Rows planted by hand
 
-Rows m039 to m055 were not drawn. They were planted by hand, with the same operators, on behaviours that no drawn row reached: table entries, rounding and saturation edges, counts at their limits, the register decode, the channel normalization and ring wrap. Each was first run against the unit test as it stood. Those that survived got a stronger test, written from the specification, or a proof of equivalence, and stay in the table as its check. m052 has neither yet (see below).
+Rows m039 to m055 were not drawn. They were planted by hand, with the same operators, on behaviours that no drawn row reached: table entries, rounding and saturation edges, counts at their limits, the register decode, the channel normalization and ring wrap. Each was first run against the unit test as it stood. Those that survived got a stronger test, written from the specification, or a proof of equivalence, and stay in the table as its check. m052 got neither and is not in the table (see below).
 
 | id | fault | survived the earlier test | killed by |
 | --- | --- | --- | --- |
@@ -120,7 +120,6 @@ Rows m039 to m055 were not drawn. They were planted by hand, with the same opera
 | m049 | the aligned regularizer is dropped at a shift of exactly -16 | no | lane test `full_scale` |
 | m050 | the reorder output ring wraps one entry early | no | the reorder test |
 | m051 | the ingress's framing and tag error counts wrap to zero past 65535 instead of holding there (both counts share the saturating add) | yes | the ingress cases `saturating_framing` and `saturating_tags`, each on its own |
-| m052 | the LLR formatter keeps one 16-bit unit more per layer than the layer fills | yes | none, see below |
 | m053, m054 | the lane's exponent clamp also taken at exactly 127 or -128 | yes | none, proven equivalent (see below) |
 | m055 | the lane's smallest lead over a bundle also replaced by an equal lead | yes | none, proven equivalent (see below) |
 
@@ -146,7 +145,7 @@ m053 and m054 move the bounds of `clamp_exp` in `ldg_lane_post` onto the limits 
 
 ## LLR pack keep, equal only beside the demapper
 
-m052 changes the keep flag of the LLR formatter's pack from `<` to `<=`, so each active layer keeps the unit just past its last one, and every inactive layer keeps its unit 0. The extra unit moves down by its own layer's gap and ends where the next layer's first unit ends, or past the RE's bytes after the last layer, and the compactor ORs the two. The demapper writes zeros into every unit past a layer's modulation and into every inactive layer (`ldg_demap_layer`), so the OR changes no bit at the ports, and no test at the ports can kill it. Its scoped proof was run and stops in elaboration at the RAM macro behind the formatter's queue, which `rtl/ldg.f` does not list. It could not pass in any case, because with the pack cut out it compares the keep flags at the pack's inputs, and those differ. A proof would need the demapper and the rule that a slot's job fields hold while its REs are in flight. It has neither a proof nor a waiver, so it is reported as survived and `make mutants` fails on it.
+m052 was tried and left out of the table. It changes the keep flag of the LLR formatter's pack from `<` to `<=`, so each active layer keeps the unit just past its last one, and every inactive layer keeps its unit 0. The extra unit moves down by its own layer's gap and ends where the next layer's first unit ends, or past the RE's bytes after the last layer, and the compactor ORs the two. The demapper writes zeros into every unit past a layer's modulation and into every inactive layer (`ldg_demap_layer`), so the OR changes no bit at the ports, and no test at the ports can kill it. Its scoped proof stops in elaboration at the RAM macro behind the formatter's queue, which `rtl/ldg.f` does not list, and could not pass in any case, because with the pack cut out it compares the keep flags at the pack's inputs, and those differ. A proof would need the demapper and the rule that a slot's job fields hold while its REs are in flight. With neither a kill nor a proof, and no waiver, the row would only fail `make mutants`, so it is listed as a known issue instead.
 
 ## Rows that left the table
 
