@@ -55,8 +55,20 @@ pnr_flow = MAKEFLAGS= TMPDIR=/tmp NUM_CORES=$(PNR_CORES) $(MAKE) --no-print-dire
   WORK_HOME=$(call pnr_work,$(1)) \
   PNR_REST_PARTS='$(addprefix ldg_lane_,$(PNR_LANE_BLOCKS))'
 
+# The platform's power grid with its M1-M2 rail vias one per 0.54 um instead of one per track,
+# written into the run's folder (syn/pnr/config.mk says which blocks take it)
+PNR_PDN_STOCK = $(FLOW_HOME)/platforms/asap7/openRoad/pdn/grid_strategy-M1-M2-M5-M6.tcl
+define pnr_pdn
+	@mkdir -p $(call pnr_work,$(1))
+	@sed 's/^add_pdn_connect -grid {top} -layers {M1 M2}$$/& -cut_pitch 0.54/' $(PNR_PDN_STOCK) \
+	  > $(call pnr_work,$(1))/pdn_sparse_rail_vias.tcl
+	@grep -q 'layers {M1 M2} -cut_pitch 0.54' $(call pnr_work,$(1))/pdn_sparse_rail_vias.tcl || \
+	  { echo "the M1-M2 connection of $(PNR_PDN_STOCK) was not found"; exit 1; }
+endef
+
 # Flow to the final report, then the pass check on its reports
 define pnr_run
+	$(call pnr_pdn,$(1))
 	@mkdir -p $(PNR_DIR)
 	@echo "pnr $(call pnr_nick,$(1)), log in $(PNR_DIR)/$(call pnr_nick,$(1)).log"
 	@$(call pnr_flow,$(1)) > $(PNR_DIR)/$(call pnr_nick,$(1)).log 2>&1 || \
@@ -65,6 +77,7 @@ define pnr_run
 endef
 
 define pnr_synth
+	$(call pnr_pdn,$(1))
 	@mkdir -p $(PNR_DIR)
 	@echo "synthesis of $(call pnr_nick,$(1))"
 	@$(call pnr_flow,$(1)) synth > $(PNR_DIR)/$(call pnr_nick,$(1)).synth.log 2>&1 || \
