@@ -414,6 +414,12 @@ dropped start-of-job beat never starts a job's count.
    * - ``axi_read_error_irq``
      - the same jobs, with an error response on the read of descriptor 1
      - as above, with status 2 and ``ERR_AXI_READ``
+   * - ``desc_rejected_write_error``
+     - job 0 with L = 0, its beats not sent, and its record's write given
+       an error response, then job 1
+     - exactly one ERROR, raised with JOB_DONE, ERROR_INFO holds
+       ``ERR_AXI_WRITE`` and index 0 and DESC_CONS is 0. After DESC_CONS = 1
+       and RESTART job 1 matches the model
    * - ``tag_stray_later_job``
      - three uplink jobs, job 1 with 16 symbols, and received vectors
        offered in about 30% of the cycles. Ahead of job 0's channel, a
@@ -427,7 +433,7 @@ dropped start-of-job beat never starts a job's count.
        accepted first
      - as above, with job 2's first beat on the channel stream
 
-The four cases are in the ``ci`` group and pass on the current RTL, as does
+The five cases are in the ``ci`` group and pass on the current RTL, as does
 every other case of the group with the checks above.
 
 Next job's first beat in the middle of a job
@@ -630,6 +636,39 @@ no tag error, and the layer symbols of job 1 are carried into the next
 epoch, whose jobs on the freed bundles are checked against the model. The
 case is in the ``ci`` group and passes on the current RTL.
 
+Records around ABORT_DONE
+-------------------------
+
+When the testbench sees ABORT_DONE, every aborted job's record (status 3)
+and every pending record of a rejected descriptor must have been written. A
+job whose last output beat was accepted at or before the abort's edge is
+complete, and its status-0 record may be written before or after
+ABORT_DONE (interface specification, Abort). Such a record that is still
+missing is kept with the job's expected record and port cycles and checked
+against them when it is written, ahead of the next epoch's records, so the
+descriptor order still holds. JOBS_DONE and CPL_PROD read after ABORT_DONE
+may or may not count it yet, and a reset before its write drops it. At the
+end of a case no such record may be missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - case
+     - stimulus
+     - checked
+   * - ``abort_last_beat``
+     - a box job of twelve one-beat REs and a downlink job, with ABORT
+       completing in the cycle that the first job's last LLR beat is
+       accepted
+     - job 0 keeps status 0 and job 1 gets status 3, both before
+       ABORT_DONE
+   * - ``abort_after_last_beat``
+     - the same uplink job and a one-RE downlink job of 16 layers, with
+       ABORT completing just after the last precoded beat and before job
+       0's record
+     - both records have status 0, and job 1's record follows ABORT_DONE
+
 Input counts of an aborted job
 ------------------------------
 
@@ -814,11 +853,9 @@ run them:
   or an error response in an epoch that ends in an abort, and a ring index
   near the 16-bit wrap, because the rings restart at 0 after every reset.
 
-Two named cases in the ``ci`` group came out of the soak and are on the
-known-failing list: ``abort_last_beat`` (an abort written in the cycle a
-job's last LLR beat is accepted, with a second job in flight) and
-``abort_after_last_beat`` (an abort just after the last beat of two complete
-jobs, whose second record follows ABORT_DONE).
+Two named cases in the ``ci`` group came out of the soak:
+``abort_last_beat`` and ``abort_after_last_beat`` (Records around
+ABORT_DONE).
 
 Reduced build
 -------------

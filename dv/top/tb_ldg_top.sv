@@ -468,6 +468,7 @@ module tb_ldg_top;
   int posted_slots[$];
   int pending_error_code[$];
   int pending_error_index[$];
+  bit pending_error_rejected[$];
   bit cancelled_carry[256];
 
   // Abort of the running epoch, seen at the ports. abort_edge is the cycle of the edge that ends
@@ -504,6 +505,16 @@ module tb_ldg_top;
   record_t aborted_records[$];
   int aborted_record_jobs[$];
   bit re_at_abort_edge;
+
+  // Status-0 records of jobs complete at the abort that are still unwritten at ABORT_DONE, with
+  // each job's first input and last output cycles. Record writes from number late_boundary on
+  // belong to the next epoch.
+  record_t late_records[$];
+  longint late_first_in[$];
+  longint late_last_out[$];
+  string late_inputs[$];
+  int write_addresses;
+  int late_boundary;
 
   // Trigger of the next epoch
   epoch_data watched;
@@ -984,54 +995,10 @@ module tb_ldg_top;
     end
   endfunction
 
-  // Completion records against the model, and cycles against the ports
-  function automatic void check_record(logic [AXI_ADDR_W-1:0] entry_addr,
-                                       logic [8*RECORD_BYTES-1:0] entry_data,
-                                       logic [1:0] entry_resp);
-    record_t seen;
-    record_t expected;
+  // Record of a job that ran to its end against the model, and cycles against the ports
+  function automatic void check_complete_record(record_t seen, record_t expected, longint first,
+                                                longint last, string inputs);
     record_t seen_masked;
-    int j;
-    longint measured;
-    int slot;
-    logic [AXI_ADDR_W-1:0] address;
-    last_progress = cycle;
-    seen = record_t'(entry_data);
-    if (input_log) begin
-      $display("input %0d: record index %0d status %0d flags %b re_count %0d framing %0d tag %0d",
-               cycle, seen.index, seen.status, seen.flags, seen.re_count, seen.framing_errors,
-               seen.tag_errors);
-    end
-    slot = records_written % cpl_size;
-    address = CPL_BASE + 64'(RECORD_BYTES) * 64'(slot);
-    records_written++;
-    if (entry_addr != address) begin
-      fail($sformatf(
-           "record %0d written at %h, expected %h", records_written - 1, entry_addr, address));
-    end
-    if (entry_resp != 2'b00) begin
-      pending_error_code.push_back(int'(ERR_AXI_WRITE));
-      pending_error_index.push_back(int'(seen.index));
-    end
-    if (model == null || rec_next >= model.records.size()) begin
-      fail($sformatf("unexpected record, index %0d status %0d", seen.index, seen.status));
-      return;
-    end
-    expected = model.records[rec_next];
-    j = model.record_job[rec_next];
-    rec_next++;
-    if (expected.status == STATUS_MALFORMED || expected.status == STATUS_AXI_ERROR) begin
-      pending_error_code.push_back(int'(expected.error_code));
-      pending_error_index.push_back(int'(expected.index));
-    end
-
-    record_cycle[j] = cycle;
-    if (stopped_by_abort(j)) begin
-      aborted_records.push_back(seen);
-      aborted_record_jobs.push_back(j);
-      return;
-    end
-
     seen_masked = seen;
     seen_masked.cycles = expected.cycles;
     if (seen_masked != expected) begin
@@ -1079,28 +1046,94 @@ module tb_ldg_top;
     end
 
     // Cycles from the first accepted input beat to the last output beat
-    if (expected.status == STATUS_OK) begin
-      if (first_in[j] < 0 || last_out[j] < 0) begin
-        if (seen.cycles != 0 && expected.re_count != 0 && first_in[j] >= 0) begin
-          fail($sformatf("job %0d: record cycles %0d without output", expected.index, seen.cycles));
-        end
-      end else begin
-        measured = last_out[j] - first_in[j];
-        if (knob("dropped_first_job", -1) == int'(expected.index)) check_dropped_first(j);
-        if (longint'(seen.cycles) != measured) begin
-          fail($sformatf(
-               "job %0d: record cycles %0d, measured %0d (first rx %0d, chan %0d, sym %0d, last out %0d)",
-               expected.index,
-               seen.cycles,
-               measured,
-               first_in_stream[j][STREAM_RX],
-               first_in_stream[j][STREAM_CHAN],
-               first_in_stream[j][STREAM_SYM],
-               last_out[j]
-               ));
-        end
+    if (expected.status != STATUS_OK) return;
+    if (first < 0 || last < 0) begin
+      if (seen.cycles != 0 && expected.re_count != 0 && first >= 0) begin
+        fail($sformatf("job %0d: record cycles %0d without output", expected.index, seen.cycles));
       end
+    end else if (longint'(seen.cycles) != last - first) begin
+      fail($sformatf(
+           "job %0d: record cycles %0d, measured %0d (%s, last out %0d)",
+           expected.index,
+           seen.cycles,
+           last - first,
+           inputs,
+           last
+           ));
     end
+  endfunction
+
+  function automatic string first_inputs(int j);
+    return $sformatf("first rx %0d, chan %0d, sym %0d", first_in_stream[j][STREAM_RX],
+                     first_in_stream[j][STREAM_CHAN], first_in_stream[j][STREAM_SYM]);
+  endfunction
+
+  function automatic void expect_error(int code, int index, bit rejected);
+    pending_error_code.push_back(code);
+    pending_error_index.push_back(index);
+    pending_error_rejected.push_back(rejected);
+  endfunction
+
+  // Completion records in descriptor order, the first ones of an epoch possibly still those of
+  // the epoch before its abort
+  function automatic void check_record(logic [AXI_ADDR_W-1:0] entry_addr,
+                                       logic [8*RECORD_BYTES-1:0] entry_data,
+                                       logic [1:0] entry_resp);
+    record_t seen;
+    record_t expected;
+    int j;
+    int slot;
+    bit rejected;
+    logic [AXI_ADDR_W-1:0] address;
+    last_progress = cycle;
+    seen = record_t'(entry_data);
+    if (input_log) begin
+      $display("input %0d: record index %0d status %0d flags %b re_count %0d framing %0d tag %0d",
+               cycle, seen.index, seen.status, seen.flags, seen.re_count, seen.framing_errors,
+               seen.tag_errors);
+    end
+    slot = records_written % cpl_size;
+    address = CPL_BASE + 64'(RECORD_BYTES) * 64'(slot);
+    records_written++;
+    if (entry_addr != address) begin
+      fail($sformatf(
+           "record %0d written at %h, expected %h", records_written - 1, entry_addr, address));
+    end
+
+    if (late_records.size() > 0) begin
+      if (entry_resp != 2'b00) expect_error(int'(ERR_AXI_WRITE), int'(seen.index), 1'b0);
+      check_complete_record(seen, late_records.pop_front(), late_first_in.pop_front(),
+                            late_last_out.pop_front(), late_inputs.pop_front());
+      return;
+    end
+
+    if (model == null || rec_next >= model.records.size()) begin
+      if (entry_resp != 2'b00) expect_error(int'(ERR_AXI_WRITE), int'(seen.index), 1'b0);
+      fail($sformatf("unexpected record, index %0d status %0d", seen.index, seen.status));
+      return;
+    end
+    expected = model.records[rec_next];
+    j = model.record_job[rec_next];
+    rec_next++;
+
+    // A rejected descriptor's record whose write fails raises one error, that of the write
+    rejected = expected.status == STATUS_MALFORMED || expected.status == STATUS_AXI_ERROR;
+    if (entry_resp != 2'b00)
+      expect_error(int'(ERR_AXI_WRITE), rejected ? int'(expected.index) : int'(seen.index),
+                   rejected);
+    else if (rejected) expect_error(int'(expected.error_code), int'(expected.index), 1'b1);
+
+    record_cycle[j] = cycle;
+    if (stopped_by_abort(j)) begin
+      aborted_records.push_back(seen);
+      aborted_record_jobs.push_back(j);
+      return;
+    end
+
+    if (expected.status == STATUS_OK && first_in[j] >= 0 && last_out[j] >= 0 &&
+        knob("dropped_first_job", -1) == int'(expected.index))
+      check_dropped_first(j);
+    check_complete_record(seen, expected, first_in[j], last_out[j], first_inputs(j));
   endfunction
 
   // Port events of the abort and of the triggers
@@ -1109,7 +1142,8 @@ module tb_ldg_top;
     if (rst_ni) begin
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
         write_open = 1'b1;
-        records_in_epoch++;
+        if (write_addresses >= late_boundary) records_in_epoch++;
+        write_addresses++;
         if (watched != null && watched.at_event == "record" && trigger_cycle < 0 &&
             watched.at_args[0] == records_in_epoch)
           trigger_cycle = cycle;
@@ -1387,8 +1421,20 @@ module tb_ldg_top;
     u_mem.write_resp.delete();
     records_written = 0;
     desc_prod = 0;
+    write_addresses = 0;
+    late_boundary = 0;
     pending_error_code.delete();
     pending_error_index.delete();
+    pending_error_rejected.delete();
+
+    // A reset may come before the records that followed an abort, and they are then never written
+    if (late_records.size() > 0) begin
+      $display("reset with %0d status-0 records of the aborted epoch unwritten", late_records.size());
+    end
+    late_records.delete();
+    late_first_in.delete();
+    late_last_out.delete();
+    late_inputs.delete();
   endtask
 
   // Release, optionally with an APB access in the first cycle after
@@ -1528,6 +1574,7 @@ module tb_ldg_top;
     logic [31:0] consumer;
     int code;
     int index;
+    bit rejected;
     reg_read(REG_IRQ_STATUS, status);
     check_job_done(status, cycle - 1);
     if (status[IRQ_W-1:0] == 0) begin
@@ -1550,11 +1597,13 @@ module tb_ldg_top;
       if (!block_status[STATUS_HALTED]) fail("ERROR interrupt without STATUS.HALTED");
       if (pending_error_code.size() == 0) begin
         fail($sformatf("unexpected ERROR interrupt, ERROR_INFO %h", info));
-        code  = int'(info[7:0]);
+        code = int'(info[7:0]);
         index = int'(info[31:16]);
+        rejected = code != int'(ERR_AXI_WRITE);
       end else begin
-        code  = pending_error_code.pop_front();
+        code = pending_error_code.pop_front();
         index = pending_error_index.pop_front();
+        rejected = pending_error_rejected.pop_front();
         if (info[7:0] != 8'(code) || info[31:16] != 16'(index)) begin
           fail($sformatf("ERROR_INFO %h, expected code %0d index %0d", info, code, index));
         end
@@ -1581,13 +1630,13 @@ module tb_ldg_top;
       end
 
       // The ring halts on a rejected descriptor, so DESC_CONS still points at it
-      if (code != int'(ERR_AXI_WRITE)) begin
+      if (rejected) begin
         reg_read(REG_DESC_CONS, consumer);
         if (int'(consumer[15:0]) != index % desc_size) begin
           fail($sformatf("DESC_CONS %0d while halted on descriptor %0d", consumer[15:0], index));
         end
       end
-      if (code != int'(ERR_AXI_WRITE)) reg_write(REG_DESC_CONS, (index + 1) % desc_size);
+      if (rejected) reg_write(REG_DESC_CONS, (index + 1) % desc_size);
       reg_write(REG_CTRL, (1 << CTRL_ENABLE) | (1 << CTRL_RESTART));
       reg_read(REG_STATUS, block_status);
       if (block_status[STATUS_HALTED]) fail("STATUS.HALTED stays set after RESTART");
@@ -1914,6 +1963,11 @@ module tb_ldg_top;
     start_abort(e);
   endtask
 
+  function automatic bit written_between(logic [31:0] value, int low, int high, int modulo);
+    for (int n = low; n <= high; n++) if (value == n % modulo) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Register checks once irq_o shows ABORT_DONE, and the start of the next epoch
   task automatic finish_abort(int e, epoch_data next);
     logic [31:0] status;
@@ -1921,7 +1975,11 @@ module tb_ldg_top;
     logic [31:0] consumer;
     longint took;
     bit now;
+    int job;
+    int written_at_done;
+    logic [31:0] count;
     abort_done_cycle = cycle;
+    written_at_done = records_written;
     took = abort_done_cycle - abort_edge;
     $display(
         "ABORT_DONE at cycle %0d, %0d cycles after the write, %0d of them waiting on streams or memory",
@@ -1944,9 +2002,31 @@ module tb_ldg_top;
              ));
       end
     end
-    if (rec_next != model.records.size()) begin
-      fail($sformatf("ABORT_DONE with %0d of %0d records written", rec_next, model.records.size()));
+
+    // Records still to come must be those of jobs complete at the abort's edge. Every aborted
+    // job's record and every rejected descriptor's record comes before ABORT_DONE.
+    for (int n = rec_next; n < model.records.size(); n++) begin
+      job = model.record_job[n];
+      if (model.records[n].status != STATUS_OK || stopped_by_abort(job)) begin
+        fail($sformatf(
+             "ABORT_DONE before the record of job %0d (%s)",
+             model.records[n].index,
+             model.records[n].status != STATUS_OK ? "rejected descriptor" : "aborted"
+             ));
+      end else begin
+        $display("job %0d complete at the abort, its record follows ABORT_DONE",
+                 model.records[n].index);
+        if (knob("dropped_first_job", -1) == int'(model.records[n].index) &&
+            first_in[job] >= 0 && last_out[job] >= 0)
+          check_dropped_first(job);
+        late_records.push_back(model.records[n]);
+        late_first_in.push_back(first_in[job]);
+        late_last_out.push_back(last_out[job]);
+        late_inputs.push_back(first_inputs(job));
+      end
     end
+    rec_next = model.records.size();
+    late_boundary = records_written + late_records.size();
     for (int stream = 0; stream < NUM_OUT_STREAMS; stream++) begin
       if (open_job[stream] >= 0) begin
         fail($sformatf(
@@ -1970,12 +2050,29 @@ module tb_ldg_top;
     reg_read(REG_IRQ_STATUS, irq_status);
     check_job_done(irq_status, cycle - 1);
     if (!irq_status[IRQ_ABORT_DONE]) fail("irq_o high without IRQ_STATUS.ABORT_DONE");
-    if (records_written > records_before_abort && !irq_status[IRQ_JOB_DONE]) begin
+    if (written_at_done > records_before_abort && !irq_status[IRQ_JOB_DONE]) begin
       fail("records written during the abort without IRQ_STATUS.JOB_DONE");
     end
     if (!now) begin
-      reg_expect(REG_JOBS_DONE, records_written, "JOBS_DONE after the abort");
-      reg_expect(REG_CPL_PROD, records_written % cpl_size, "CPL_PROD after the abort");
+      // A record that follows ABORT_DONE may be counted by the time of the read
+      reg_read(REG_JOBS_DONE, count);
+      if (!written_between(count, written_at_done, records_written, 1 << 30)) begin
+        fail($sformatf(
+             "JOBS_DONE after the abort reads %0d, %0d to %0d records written",
+             count,
+             written_at_done,
+             records_written
+             ));
+      end
+      reg_read(REG_CPL_PROD, count);
+      if (!written_between(count, written_at_done, records_written, cpl_size)) begin
+        fail($sformatf(
+             "CPL_PROD after the abort reads %0d, %0d to %0d records written",
+             count,
+             written_at_done,
+             records_written
+             ));
+      end
       // A fetch that met the abort was discarded and is made again. With an error record
       // written, the ring stays halted on the rejected descriptor until software restarts it.
       reg_read(REG_DESC_CONS, consumer);
@@ -2221,6 +2318,10 @@ module tb_ldg_top;
       @(negedge clk_i);
     end
     if (!epoch_complete()) fail("outputs or records missing at the end");
+    if (late_records.size() > 0) begin
+      fail($sformatf("%0d status-0 records of complete jobs never written after an abort",
+                     late_records.size()));
+    end
     named = (knob("cut_job", -1) >= 0 ? 1 : 0) + (knob("next_job", -1) >= 0 ? 1 : 0);
     if (case_records_found != named) begin
       fail($sformatf(
@@ -2373,6 +2474,8 @@ module tb_ldg_top;
     trigger_cycle = -1;
     records_in_epoch = 0;
     reads_in_epoch = 0;
+    write_addresses = 0;
+    late_boundary = 0;
     rx_stall_run = 0;
     read_open = 1'b0;
     write_open = 1'b0;
