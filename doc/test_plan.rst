@@ -823,35 +823,55 @@ its name, as every other case does, so a failing case is run again by name
 and record is checked against the model as in the ``ci`` group.
 
 Each case draws one to four epochs, ended by an abort, a reset or a reset in
-the middle of an abort at a random port event or cycle. An epoch holds one
-to six jobs of MMSE, box and downlink mode (one or two before an abort),
-each with its layers, iterations, antennas, bundle size, bundle count and
-symbols drawn over the descriptor's ranges, every modulation per layer,
-random LLR scales, LLR or symbol output and random amplitude targets.
-Jobs take random buffer bundles, often those of the job before (a slot
-after a slot), and SPLIT is moved in about a third of the cases. The
-channel has spread layer gains, zero columns, full-scale mantissas or an
-offset bundle exponent, and received vectors change their exponent by a
-pattern or sit below e_ref. About one job in six has a framing or tag error
-on one of its streams (early or late TLAST, or a foreign start beat ahead
-of it or inside it). Stream gaps, backpressure up to 95%, an LLR stall of up
-to 6,000 cycles at the start, AXI4 latency up to 40 cycles, rings of 2 to 16
-entries, a completion consumer held back, polled interrupts, a random bit
-order, rejected descriptors and AXI4 error responses are drawn as knobs.
+the middle of an abort at a random port event or cycle. An abort may also
+come on any output beat of a job, its last beat included, so a job can be
+complete at the abort with its status-0 record still to be written. An
+epoch holds one to six jobs of MMSE, box and downlink mode (one or two
+before an abort), each with its layers, iterations, antennas, bundle size,
+bundle count and symbols drawn over the descriptor's ranges, every
+modulation per layer, random LLR scales, LLR or symbol output and random
+amplitude targets. Jobs take random buffer bundles, often those of the job
+before (a slot after a slot), and SPLIT is moved in about a third of the
+cases. The channel has spread layer gains, zero columns, full-scale
+mantissas or an offset bundle exponent, and received vectors change their
+exponent by a pattern or sit below e_ref. About one job in six has a
+framing or tag error on one of its streams (early or late TLAST, or a
+foreign start beat ahead of it or inside it).
+
+These are drawn as knobs:
+
+* stream gaps, backpressure up to 95% and AXI4 latency up to 40 cycles;
+* an LLR stall of up to 6,000 cycles at the start of the first epoch, and
+  in about one later epoch in eight a stall of up to 6,000 cycles from that
+  epoch's own start;
+* received vectors and layer symbols of each job held until the block has
+  taken the job's last channel beat, in epochs of any number of jobs;
+* descriptor and completion rings of 2 to 19 or 64 entries, or in about
+  one case in six a descriptor ring of 65,280 to 65,535 entries whose
+  indices start one to three entries short of its end after every reset,
+  so the ring index wraps to 0;
+* a completion consumer held back, polled interrupts with any ring size, a
+  random bit order, rejected descriptors and AXI4 error responses.
+
+In a polled case a poll whose 64-cycle tick is taken by a descriptor post
+is made as soon as the post ends, so a descriptor that waits for ring room
+does not hold back the polls that free it.
 
 Some corners are left out by the generator, because the testbench cannot
 run them:
 
-* an LLR stall in a case of more than one epoch, because the sink is let go
-  in the first epoch only;
-* received vectors held until the channel is written in an epoch of more
-  than one job, because a later job's channel can wait for the vectors, and
-  an error on the channel stream in such an epoch;
-* a descriptor waiting for ring room in a polled case, because a posting
-  attempt takes the 64-cycle tick that polls the interrupt status;
-* a tag reused after an abort before the next reset, a rejected descriptor
-  or an error response in an epoch that ends in an abort, and a ring index
-  near the 16-bit wrap, because the rings restart at 0 after every reset.
+* an error on the channel stream of a case that holds each job's received
+  vectors for its channel, because beats after a missing TLAST on a job's
+  last column wait for the next job and would hold that job's vectors too;
+* a tag reused after an abort before the next reset, and a rejected
+  descriptor or an error response in an epoch that ends in an abort;
+* a foreign start beat in an epoch that ends in an abort without a reset,
+  because a beat still at its source at the abort is taken in the next
+  epoch, whose model does not hold it, and counted in that epoch's first
+  job;
+* a completion ring index near the 16-bit wrap, because CPL_PROD is read
+  only and restarts at 0 after every reset, so only a run of 65,534
+  records would reach it.
 
 Two named cases in the ``ci`` group came out of the soak:
 ``abort_last_beat`` and ``abort_after_last_beat`` (Records around

@@ -2112,12 +2112,13 @@ def malformed(job):
         job.reg is not None and job.reg[0] == 0 and job.mode != MODE_BOX)
 
 
-def soak_damage(rng, epoch, stream, start, end, later_reader):
+def soak_damage(rng, epoch, stream, start, end, later_reader, strays):
     """One framing or tag error on a job's beats of a stream, positions start to end. A start beat
     inside the job is placed only where a later job of the epoch reads the stream, because the
     cut job's next job must take the held beat."""
     beats = epoch.beats[stream]
-    kinds = ["early", "late", "stray_before"] + (["stray_inside"] if later_reader and end - start > 1 else [])
+    kinds = ["early", "late"] + (["stray_before"] if strays else [])
+    kinds += ["stray_inside"] if strays and later_reader and end - start > 1 else []
     kind = str(rng.choice(kinds))
     if kind == "early":
         candidates = [n for n in range(start, end) if not beats[n].last]
@@ -2138,13 +2139,14 @@ def soak_trigger(rng, jobs, knobs):
     length = sum(soak_cycles(job, knobs) for job in jobs)
     last = jobs[-1]
     event = soak_pick(rng, ["cycle", "job_out", "in", "record", "idle"], [4, 3, 3, 1, 1])
-    # A job whose last beat leaves just ahead of the abort is complete, and its record may follow
-    # ABORT_DONE, which the testbench does not accept. The trigger leaves half the beats to go.
+    # An output beat anywhere in the job, its last one included, so that a job completes just
+    # ahead of the abort and its status-0 record may follow ABORT_DONE
     if event == "job_out":
         job = jobs[int(rng.integers(0, len(jobs)))]
         beats = soak_out_beats(job)
         if beats >= 16 or (job is not last and beats > 1):
-            return ("job_out", job.index, int(rng.integers(1, beats // 2 + 1)), 0, int(rng.integers(0, 4))), None
+            position = beats - int(rng.integers(0, 3)) if rng.integers(0, 4) == 0 else int(rng.integers(1, beats + 1))
+            return ("job_out", job.index, max(1, position), 0, int(rng.integers(0, 4))), None
     if event == "in":
         stream = str(rng.choice(["chan", "rx" if last.uplink else "sym"]))
         beats = soak_in_beats(last, stream)
@@ -2179,20 +2181,22 @@ def soak_knobs(rng, epochs, aborts, errors_allowed):
         if rng.integers(0, 10) == 0:
             knobs["cpl_hold"] = int(rng.integers(100, 1000))
 
-    # A polled case posts every descriptor at once, because the testbench polls only in 64-cycle
-    # ticks that no posting attempt has taken
     if rng.integers(0, 5) == 0:
         knobs["irq_poll"] = 1
-        knobs["desc_size"] = 64
+
+    # Descriptor ring that starts a few entries short of the 16-bit wrap after every reset. The
+    # completion ring always restarts at 0, because CPL_PROD is read-only.
+    if rng.integers(0, 6) == 0:
+        knobs["desc_size"] = soak_pick(rng, [65535, 65534, 65280], [3, 1, 1])
+        knobs["desc_start"] = knobs["desc_size"] - int(rng.integers(1, 4))
+        if rng.integers(0, 3) == 0:
+            knobs["cpl_size"] = 65535
     if rng.integers(0, 10) == 0:
         knobs["stream_delay"] = int(rng.integers(100, 1500))
     elif rng.integers(0, 9) == 0:
-        knobs["rx_after_chan"] = 1
+        knobs["rx_after_job_chan"] = 1
     if rng.integers(0, 10) == 0:
         knobs["llr_hold"] = int(rng.integers(500, 6000))
-        # The testbench lets the LLR sink go only in the first epoch
-        if epochs > 1:
-            del knobs["llr_hold"]
     if rng.integers(0, 7) == 0:
         knobs["first_cycle"] = 1
     if aborts and rng.integers(0, 7) == 0:
@@ -2230,10 +2234,11 @@ def soak_case(name):
             table[modulation] = [(int(rng.integers(0, 2)), int(rng.integers(0, 8)), int(rng.integers(0, 2)))
                                  for _ in range(8)]
         result.bit_order = table
-        if not aborts and not errors_allowed and rng.integers(0, 3) == 0 and "irq_poll" not in knobs:
+        if not aborts and not errors_allowed and rng.integers(0, 3) == 0:
             result.knobs["bit_order_from"] = 1
 
-    position = 0
+    ring_start = knobs.get("desc_start", 0)
+    position = ring_start
     dirty = set()
     last_bundle = {True: None, False: None}
     pending_at = None
@@ -2241,19 +2246,16 @@ def soak_case(name):
         next_kind = kinds[e + 1] if e + 1 < len(kinds) else None
         before_abort = next_kind in ("abort", "abort_reset")
         if kind in ("reset", "abort_reset"):
-            position = 0
+            position = ring_start
             dirty = set()
         epoch = Epoch(kind=kind, at=pending_at)
         if kind == "abort_reset":
             epoch.reset_after = int(rng.integers(1, 300))
+        if e > 0 and rng.integers(0, 8) == 0:
+            epoch.llr_hold = int(rng.integers(200, 6000))
         count = int(rng.integers(1, 3)) if before_abort else soak_pick(rng, [1, 2, 3, 4, 5, 6], [2, 3, 3, 2, 1, 1])
         if kind == "abort" and "abort_first_cycle" in knobs:
             count = min(count, desc_size - 1)
-
-        # Received vectors held until the channel stream is idle would wait on a later job's
-        # channel, which can wait for a slot or a bundle that those vectors free
-        if "rx_after_chan" in knobs:
-            count = 1
 
         # Tags of jobs that an abort may have cut are not used again before a reset, because
         # their beats may still wait at the ports. A descriptor that will be rejected keeps a
@@ -2317,8 +2319,9 @@ def soak_case(name):
             stream = str(rng.choice(["chan", "rx" if job.uplink else "sym"]))
 
             # Beats after a missing TLAST on the job's last column wait at the port for the next
-            # job, so the channel source would never go idle to let the received vectors go
-            if stream == "chan" and "rx_after_chan" in knobs:
+            # job, so the job's received vectors, held until those beats are taken, could wait
+            # for good
+            if stream == "chan" and "rx_after_job_chan" in knobs:
                 continue
             if target is not None and target[0] is job and target[1] == stream:
                 continue
@@ -2328,7 +2331,10 @@ def soak_case(name):
             later = jobs[n + 1:]
             later_reader = bool(later) and not any(malformed(other) for other in later) and any(
                 stream == "chan" or other.uplink == (stream == "rx") for other in later)
-            soak_damage(rng, epoch, stream, starts[n][stream], end, later_reader)
+
+            # A foreign start beat still at its source when the abort comes is taken in the next
+            # epoch, whose model does not hold it, and counted in that epoch's first job
+            soak_damage(rng, epoch, stream, starts[n][stream], end, later_reader, next_kind != "abort")
     return result
 
 

@@ -385,6 +385,7 @@ class Epoch:
     trigger: int = 0  # output beats seen before the reset or abort
     at: tuple = None  # (event, a, b, c, delay) replacing trigger, see the testbench's case reader
     reset_after: int = None  # abort_reset: cycles from the ABORT write to the reset
+    llr_hold: int = None  # cycles from the start of a later epoch for which the LLR sink is held
     jobs: list = field(default_factory=list)
     beats: dict = field(default_factory=lambda: {"rx": [], "chan": [], "sym": []})
     # Beats at the end of the previous epoch's streams that still wait at the ports after the abort
@@ -425,6 +426,8 @@ class Case:
                     out.write(f"at {event} {a} {b} {c} {delay}\n")
                 if epoch.reset_after is not None:
                     out.write(f"reset_after {epoch.reset_after}\n")
+                if epoch.llr_hold is not None:
+                    out.write(f"llr_hold {epoch.llr_hold}\n")
                 for stream, count in epoch.carry.items():
                     out.write(f"carry {stream} {count}\n")
                 for job in epoch.jobs:

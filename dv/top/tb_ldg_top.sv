@@ -40,6 +40,8 @@ module tb_ldg_top;
     // Last beats of the previous epoch's streams that are still waiting at the ports when this
     // epoch starts, such as a first beat held over an abort and the beats behind it
     int carry[NUM_STREAMS] = '{0, 0, 0};
+    // Cycles from the epoch's start for which the LLR sink is held
+    int llr_hold = 0;
     epoch_data previous;
   endclass
 
@@ -273,6 +275,11 @@ module tb_ldg_top;
         "reset_after": begin
           rc = $fscanf(fd, "%d", epoch.reset_after);
           if (rc != 1 || epoch == null) $fatal(1, "bad reset_after line in %s", path);
+        end
+        "llr_hold": begin
+          rc = $fscanf(fd, "%d", value);
+          if (rc != 1 || epoch == null) $fatal(1, "bad llr_hold line in %s", path);
+          epoch.llr_hold = value;
         end
         "desc": begin
           rc = $fscanf(fd, "%d %h", index, desc_bits);
@@ -559,8 +566,11 @@ module tb_ldg_top;
   endfunction
 
   // Cycle in which each input beat was accepted, by source id, for beats carried into the next
-  // epoch
+  // epoch, and the id of each model job's last channel beat
   longint taken_cycle[NUM_STREAMS][int];
+  int chan_last_id[int];
+  bit channel_gate_live;
+  bit channel_gate_hold;
 
   // Inputs: first accepted beat of every job and last beat of every RE
   function automatic void note_input(int stream, int id, longint when);
@@ -1392,6 +1402,11 @@ module tb_ldg_top;
     reg_expect(REG_DESC_BASE_LO, DESC_BASE[31:0], "DESC_BASE_LO low bits");
     reg_write(REG_DESC_BASE_HI, DESC_BASE[63:32]);
     reg_write(REG_DESC_SIZE, desc_size);
+    if (knob("desc_start", 0) != 0) begin
+      reg_write(REG_DESC_CONS, knob("desc_start", 0));
+      reg_write(REG_DESC_PROD, knob("desc_start", 0));
+      reg_expect(REG_DESC_CONS, knob("desc_start", 0), "DESC_CONS after its write");
+    end
     reg_write(REG_CPL_BASE_LO, CPL_BASE[31:0] | 32'h7f);
     reg_expect(REG_CPL_BASE_LO, CPL_BASE[31:0], "CPL_BASE_LO low bits");
     reg_write(REG_CPL_BASE_HI, CPL_BASE[63:32]);
@@ -1420,9 +1435,9 @@ module tb_ldg_top;
     u_mem.write_data.delete();
     u_mem.write_resp.delete();
     records_written = 0;
-    desc_prod = 0;
     write_addresses = 0;
     late_boundary = 0;
+    desc_prod = knob("desc_start", 0);
     pending_error_code.delete();
     pending_error_index.delete();
     pending_error_rejected.delete();
@@ -1509,7 +1524,7 @@ module tb_ldg_top;
     reg_read(REG_DESC_CONS, consumer);
     if (bit_order_pending && posted == knob(
             "bit_order_from", 0
-        ) && int'(consumer[15:0]) == posted) begin
+        ) && int'(consumer[15:0]) == (knob("desc_start", 0) + posted) % desc_size) begin
       write_bit_order();
       bit_order_pending = 1'b0;
     end
@@ -1775,6 +1790,8 @@ module tb_ldg_top;
     llr_next = 0;
     pre_next = 0;
     rec_next = 0;
+    channel_gate_live = 1'b0;
+    channel_gate_hold = 1'b0;
     first_in.delete();
     first_in_stream.delete();
     last_out.delete();
@@ -1857,6 +1874,12 @@ module tb_ldg_top;
           epoch.beats[STREAM_CHAN][n].last
       );
     end
+    chan_last_id.delete();
+    foreach (model.uses[STREAM_CHAN][n]) begin
+      if (model.uses[STREAM_CHAN][n].job >= 0)
+        chan_last_id[model.uses[STREAM_CHAN][n].job] = source_base[STREAM_CHAN] + n;
+    end
+    channel_gate_live = knob("rx_after_job_chan", 0) != 0;
     foreach (epoch.beats[STREAM_SYM][n]) begin
       id = u_sym_source.push(
           NARROW_W'(epoch.beats[STREAM_SYM][n].data),
@@ -1872,6 +1895,35 @@ module tb_ldg_top;
     u_chan_source.hold = chan_hold;
   endfunction
 
+  // With rx_after_job_chan, a job's received vectors or layer symbols are offered only once the
+  // block has taken the job's last channel beat. Each job waits for its own channel alone,
+  // because a later job's channel can wait for the vectors of the job before it.
+  function automatic bit waits_for_channel(int stream);
+    int position;
+    int job;
+    if (stream == STREAM_RX) begin
+      if (u_rx_source.queue.size() == 0) return 1'b0;
+      position = u_rx_source.queue[0].id - source_base[stream];
+    end else begin
+      if (u_sym_source.queue.size() == 0) return 1'b0;
+      position = u_sym_source.queue[0].id - source_base[stream];
+    end
+    if (position < 0 || position >= model.uses[stream].size()) return 1'b0;
+    if (!model.beats[stream][position].user.sof) return 1'b0;
+    job = model.uses[stream][position].job;
+    return job >= 0 && chan_last_id.exists(job) &&
+        !taken_cycle[STREAM_CHAN].exists(chan_last_id[job]);
+  endfunction
+
+  // The gate is applied on every falling edge, also while the epoch's loop waits in an APB
+  // access, because a start beat may reach the head of its source in any cycle
+  always @(negedge clk_i) begin
+    if (channel_gate_live && model != null) begin
+      u_rx_source.hold  = channel_gate_hold || waits_for_channel(STREAM_RX);
+      u_sym_source.hold = channel_gate_hold || waits_for_channel(STREAM_SYM);
+    end
+  end
+
   function automatic bit is_abort(epoch_data epoch);
     return epoch != null && (epoch.kind == "abort" || epoch.kind == "abort_reset");
   endfunction
@@ -1884,7 +1936,7 @@ module tb_ldg_top;
     $display("model: %0d LLR beats, %0d precoded beats, %0d records", model.llr.size(),
              model.pre.size(), model.records.size());
     epoch_live = 1'b1;
-    hold_sources(1'b0, 1'b0);
+    hold_sources(knob("rx_after_job_chan", 0) != 0, 1'b0);
     push_beats(epoch);
     posted = 0;
     if (now) begin
@@ -2121,6 +2173,8 @@ module tb_ldg_top;
     longint next_cons_update;
     longint epoch_start;
     longint status_poll;
+    longint next_poll;
+    longint hold_end;
     logic [31:0] status;
     bit stop;
     bit fired;
@@ -2155,7 +2209,7 @@ module tb_ldg_top;
       if (first_cycle) begin
         push_beats(epoch);
         pushed_early = 1'b1;
-        hold_sources(1'b0, 1'b0);
+        hold_sources(knob("rx_after_job_chan", 0) != 0, 1'b0);
         epoch_live = 1'b1;
       end
       release_reset(first_cycle);
@@ -2179,8 +2233,9 @@ module tb_ldg_top;
 
     // Streams, held back where the case asks
     if (!pushed_early) begin
-      hold_sources(knob("rx_after_chan", 0) != 0 || knob("stream_delay", 0) != 0, knob(
-                   "stream_delay", 0) != 0);
+      hold_sources(knob("rx_after_chan", 0) != 0 || knob("rx_after_job_chan", 0) != 0 || knob(
+                   "stream_delay", 0) != 0, knob("stream_delay", 0) != 0);
+      channel_gate_hold = knob("stream_delay", 0) != 0;
       push_beats(epoch);
     end
 
@@ -2197,13 +2252,24 @@ module tb_ldg_top;
     last_progress = cycle;
     epoch_start = cycle;
     status_poll = cycle;
+    next_poll = (cycle + 63) / 64 * 64;
+    hold_end = epoch_start + longint'(epoch.llr_hold);
+    if (e > 0) begin
+      llr_hold_done   = 1'b0;
+      u_llr_sink.hold = epoch.llr_hold > 0;
+    end
     if (next != null && next.at_event == "cycle") trigger_cycle = cycle;
 
     stop = 1'b0;
     while (!stop) begin
       @(negedge clk_i);
 
-      // LLR sink held from the start, up to a time or up to a while after the abort
+      // LLR sink held from the start, up to a time or up to a while after the abort. Later
+      // epochs hold it for their own time.
+      if (e > 0 && epoch.llr_hold > 0 && !llr_hold_done) begin
+        u_llr_sink.hold = cycle < hold_end;
+        llr_hold_done   = !u_llr_sink.hold;
+      end
       if (e == 0 && !llr_hold_done) begin
         if (knob("llr_hold", 0) > 0) begin
           u_llr_sink.hold = cycle < epoch_start + longint'(knob("llr_hold", 0));
@@ -2215,8 +2281,11 @@ module tb_ldg_top;
         end
       end
 
-      if (!pushed_early) begin
-        stream_hold = knob("stream_delay", 0) != 0 && cycle < release_cycle;
+      stream_hold = !pushed_early && knob("stream_delay", 0) != 0 && cycle < release_cycle;
+      channel_gate_hold = stream_hold;
+      if (channel_gate_live) begin
+        u_chan_source.hold = stream_hold;
+      end else if (!pushed_early) begin
         hold_sources(stream_hold || (knob("rx_after_chan", 0) != 0 && !u_chan_source.idle()),
                      stream_hold);
       end
@@ -2234,7 +2303,13 @@ module tb_ldg_top;
         if (irq && !abort_done) finish_abort(e, next);
       end else if (knob("irq_poll", 0) != 0) begin
         if (irq) fail("irq_o high with every IRQ_ENABLE bit clear");
-        if (cycle % 64 == 0) service_irq(1'b1);
+
+        // A poll whose tick went to a descriptor post or another access is made late, not
+        // skipped, because posts repeat on every tick while the descriptor ring is full
+        if (cycle >= next_poll) begin
+          next_poll = (cycle / 64 + 1) * 64;
+          service_irq(1'b1);
+        end
       end else if (irq) begin
         service_irq(1'b0);
       end
@@ -2476,6 +2551,8 @@ module tb_ldg_top;
     reads_in_epoch = 0;
     write_addresses = 0;
     late_boundary = 0;
+    channel_gate_live = 1'b0;
+    channel_gate_hold = 1'b0;
     rx_stall_run = 0;
     read_open = 1'b0;
     write_open = 1'b0;
