@@ -318,11 +318,14 @@ The engine testbench also checks every job load against the last read
 burst: no job may be loaded from a read during which ENABLE was cleared,
 ABORT was written or a write error response halted the ring.
 
-No top-level case covers either cut yet. The top-level testbench never
-clears ENABLE, and its write-error case fetches the next descriptor only
-after the failed record write, so it does not reach the fetch rule. Its
-model is not changed, because a discarded and refetched descriptor gives
-the same job and record.
+No directed top-level case covers either cut. The top-level testbench
+never clears ENABLE, and its write-error case fetches the next descriptor
+only after the failed record write. The soak reaches the fetch rule when a
+record write with an error response halts the ring while the next
+descriptor is read. That read is discarded and made again after RESTART,
+and the testbench accepts one repeat of the read before it for each such
+response. The model is not changed, because a discarded and refetched
+descriptor gives the same job and record.
 
 Abort beside a full completion ring
 -----------------------------------

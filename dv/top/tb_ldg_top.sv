@@ -522,6 +522,7 @@ module tb_ldg_top;
   string late_inputs[$];
   int write_addresses;
   int late_boundary;
+  int write_error_halts;
 
   // Trigger of the next epoch
   epoch_data watched;
@@ -1110,6 +1111,7 @@ module tb_ldg_top;
            "record %0d written at %h, expected %h", records_written - 1, entry_addr, address));
     end
 
+    if (entry_resp != 2'b00) write_error_halts++;
     if (late_records.size() > 0) begin
       if (entry_resp != 2'b00) expect_error(int'(ERR_AXI_WRITE), int'(seen.index), 1'b0);
       check_complete_record(seen, late_records.pop_front(), late_first_in.pop_front(),
@@ -1437,6 +1439,7 @@ module tb_ldg_top;
     records_written = 0;
     write_addresses = 0;
     late_boundary = 0;
+    write_error_halts = 0;
     desc_prod = knob("desc_start", 0);
     pending_error_code.delete();
     pending_error_index.delete();
@@ -1622,8 +1625,11 @@ module tb_ldg_top;
         if (info[7:0] != 8'(code) || info[31:16] != 16'(index)) begin
           fail($sformatf("ERROR_INFO %h, expected code %0d index %0d", info, code, index));
         end
-        // An error record raises ERROR in the cycle it raises JOB_DONE
-        if (!status[IRQ_JOB_DONE]) begin
+        // An error record raises ERROR in the cycle it raises JOB_DONE. If that cycle falls
+        // between a read of IRQ_STATUS and the W1C write of the JOB_DONE it showed, the write
+        // clears JOB_DONE alone.
+        if (!status[IRQ_JOB_DONE] && record_done_edges.size() > 0 &&
+            record_done_edges[record_done_edges.size()-1] > job_done_clear_edge + APB_SLACK) begin
           fail($sformatf(
                "IRQ_STATUS %h: ERROR for the record of descriptor %0d without JOB_DONE",
                status,
@@ -2386,6 +2392,8 @@ module tb_ldg_top;
   task automatic final_checks();
     logic [31:0] data;
     int named;
+    int fetch;
+    int repeats;
     repeat (300) @(negedge clk_i);
     if (knob("irq_poll", 0) != 0) service_irq(1'b1);
     while (irq) begin
@@ -2411,16 +2419,30 @@ module tb_ldg_top;
     if (data[STATUS_BUSY] || data[STATUS_HALTED] || data[STATUS_ABORTING]) begin
       fail($sformatf("STATUS %h at the end", data));
     end
-    if (u_mem.reads.size() != posted_slots.size()) begin
+
+    // A fetch that the halt of a failed record write meets is discarded and made again
+    // (interface specification, Concurrent requests), so each error response allows one repeat
+    // of the read before it
+    fetch = 0;
+    repeats = 0;
+    foreach (u_mem.reads[n]) begin
+      if (fetch < posted_slots.size() &&
+          u_mem.reads[n] == DESC_BASE + 64'(DESC_BYTES * posted_slots[fetch])) begin
+        fetch++;
+      end else if (n > 0 && repeats < write_error_halts && u_mem.reads[n] == u_mem.reads[n-1]) begin
+        repeats++;
+        $display("fetch %0d at %h made again after a record write error", n, u_mem.reads[n]);
+      end else begin
+        if (fetch < posted_slots.size()) begin
+          fail($sformatf(
+               "fetch %0d at %h, expected ring slot %0d", n, u_mem.reads[n], posted_slots[fetch]));
+        end
+        break;
+      end
+    end
+    if (u_mem.reads.size() != posted_slots.size() + repeats) begin
       fail($sformatf(
            "%0d descriptor fetches for %0d descriptors", u_mem.reads.size(), posted_slots.size()));
-    end else begin
-      foreach (posted_slots[n]) begin
-        if (u_mem.reads[n] != DESC_BASE + 64'(DESC_BYTES * posted_slots[n])) begin
-          fail($sformatf(
-               "fetch %0d at %h, expected ring slot %0d", n, u_mem.reads[n], posted_slots[n]));
-        end
-      end
     end
     foreach (u_mem.protocol_messages[n]) fail($sformatf("AXI4: %s", u_mem.protocol_messages[n]));
     check_invariant();
@@ -2551,6 +2573,7 @@ module tb_ldg_top;
     reads_in_epoch = 0;
     write_addresses = 0;
     late_boundary = 0;
+    write_error_halts = 0;
     channel_gate_live = 1'b0;
     channel_gate_hold = 1'b0;
     rx_stall_run = 0;
