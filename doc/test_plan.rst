@@ -318,11 +318,14 @@ The engine testbench also checks every job load against the last read
 burst: no job may be loaded from a read during which ENABLE was cleared,
 ABORT was written or a write error response halted the ring.
 
-No top-level case covers either cut yet. The top-level testbench never
-clears ENABLE, and its write-error case fetches the next descriptor only
-after the failed record write, so it does not reach the fetch rule. Its
-model is not changed, because a discarded and refetched descriptor gives
-the same job and record.
+No directed top-level case covers either cut. The top-level testbench
+never clears ENABLE, and its write-error case fetches the next descriptor
+only after the failed record write. The soak reaches the fetch rule when a
+record write with an error response halts the ring while the next
+descriptor is read. That read is discarded and made again after RESTART,
+and the testbench accepts one repeat of the read before it for each such
+response. The model is not changed, because a discarded and refetched
+descriptor gives the same job and record.
 
 Abort beside a full completion ring
 -----------------------------------
@@ -414,6 +417,12 @@ dropped start-of-job beat never starts a job's count.
    * - ``axi_read_error_irq``
      - the same jobs, with an error response on the read of descriptor 1
      - as above, with status 2 and ``ERR_AXI_READ``
+   * - ``desc_rejected_write_error``
+     - job 0 with L = 0, its beats not sent, and its record's write given
+       an error response, then job 1
+     - exactly one ERROR, raised with JOB_DONE, ERROR_INFO holds
+       ``ERR_AXI_WRITE`` and index 0 and DESC_CONS is 0. After DESC_CONS = 1
+       and RESTART job 1 matches the model
    * - ``tag_stray_later_job``
      - three uplink jobs, job 1 with 16 symbols, and received vectors
        offered in about 30% of the cycles. Ahead of job 0's channel, a
@@ -427,7 +436,7 @@ dropped start-of-job beat never starts a job's count.
        accepted first
      - as above, with job 2's first beat on the channel stream
 
-The four cases are in the ``ci`` group and pass on the current RTL, as does
+The five cases are in the ``ci`` group and pass on the current RTL, as does
 every other case of the group with the checks above.
 
 Next job's first beat in the middle of a job
@@ -630,6 +639,39 @@ no tag error, and the layer symbols of job 1 are carried into the next
 epoch, whose jobs on the freed bundles are checked against the model. The
 case is in the ``ci`` group and passes on the current RTL.
 
+Records around ABORT_DONE
+-------------------------
+
+When the testbench sees ABORT_DONE, every aborted job's record (status 3)
+and every pending record of a rejected descriptor must have been written. A
+job whose last output beat was accepted at or before the abort's edge is
+complete, and its status-0 record may be written before or after
+ABORT_DONE (interface specification, Abort). Such a record that is still
+missing is kept with the job's expected record and port cycles and checked
+against them when it is written, ahead of the next epoch's records, so the
+descriptor order still holds. JOBS_DONE and CPL_PROD read after ABORT_DONE
+may or may not count it yet, and a reset before its write drops it. At the
+end of a case no such record may be missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - case
+     - stimulus
+     - checked
+   * - ``abort_last_beat``
+     - a box job of twelve one-beat REs and a downlink job, with ABORT
+       completing in the cycle that the first job's last LLR beat is
+       accepted
+     - job 0 keeps status 0 and job 1 gets status 3, both before
+       ABORT_DONE
+   * - ``abort_after_last_beat``
+     - the same uplink job and a one-RE downlink job of 16 layers, with
+       ABORT completing just after the last precoded beat and before job
+       0's record
+     - both records have status 0, and job 1's record follows ABORT_DONE
+
 Input counts of an aborted job
 ------------------------------
 
@@ -821,41 +863,59 @@ its name, as every other case does, so a failing case is run again by name
 and record is checked against the model as in the ``ci`` group.
 
 Each case draws one to four epochs, ended by an abort, a reset or a reset in
-the middle of an abort at a random port event or cycle. An epoch holds one
-to six jobs of MMSE, box and downlink mode (one or two before an abort),
-each with its layers, iterations, antennas, bundle size, bundle count and
-symbols drawn over the descriptor's ranges, every modulation per layer,
-random LLR scales, LLR or symbol output and random amplitude targets.
-Jobs take random buffer bundles, often those of the job before (a slot
-after a slot), and SPLIT is moved in about a third of the cases. The
-channel has spread layer gains, zero columns, full-scale mantissas or an
-offset bundle exponent, and received vectors change their exponent by a
-pattern or sit below e_ref. About one job in six has a framing or tag error
-on one of its streams (early or late TLAST, or a foreign start beat ahead
-of it or inside it). Stream gaps, backpressure up to 95%, an LLR stall of up
-to 6,000 cycles at the start, AXI4 latency up to 40 cycles, rings of 2 to 16
-entries, a completion consumer held back, polled interrupts, a random bit
-order, rejected descriptors and AXI4 error responses are drawn as knobs.
+the middle of an abort at a random port event or cycle. An abort may also
+come on any output beat of a job, its last beat included, so a job can be
+complete at the abort with its status-0 record still to be written. An
+epoch holds one to six jobs of MMSE, box and downlink mode (one or two
+before an abort), each with its layers, iterations, antennas, bundle size,
+bundle count and symbols drawn over the descriptor's ranges, every
+modulation per layer, random LLR scales, LLR or symbol output and random
+amplitude targets. Jobs take random buffer bundles, often those of the job
+before (a slot after a slot), and SPLIT is moved in about a third of the
+cases. The channel has spread layer gains, zero columns, full-scale
+mantissas or an offset bundle exponent, and received vectors change their
+exponent by a pattern or sit below e_ref. About one job in six has a
+framing or tag error on one of its streams (early or late TLAST, or a
+foreign start beat ahead of it or inside it).
+
+These are drawn as knobs:
+
+* stream gaps, backpressure up to 95% and AXI4 latency up to 40 cycles;
+* an LLR stall of up to 6,000 cycles at the start of the first epoch, and
+  in about one later epoch in eight a stall of up to 6,000 cycles from that
+  epoch's own start;
+* received vectors and layer symbols of each job held until the block has
+  taken the job's last channel beat, in epochs of any number of jobs;
+* descriptor and completion rings of 2 to 19 or 64 entries, or in about
+  one case in six a descriptor ring of 65,280 to 65,535 entries whose
+  indices start one to three entries short of its end after every reset,
+  so the ring index wraps to 0;
+* a completion consumer held back, polled interrupts with any ring size, a
+  random bit order, rejected descriptors and AXI4 error responses.
+
+In a polled case a poll whose 64-cycle tick is taken by a descriptor post
+is made as soon as the post ends, so a descriptor that waits for ring room
+does not hold back the polls that free it.
 
 Some corners are left out by the generator, because the testbench cannot
 run them:
 
-* an LLR stall in a case of more than one epoch, because the sink is let go
-  in the first epoch only;
-* received vectors held until the channel is written in an epoch of more
-  than one job, because a later job's channel can wait for the vectors, and
-  an error on the channel stream in such an epoch;
-* a descriptor waiting for ring room in a polled case, because a posting
-  attempt takes the 64-cycle tick that polls the interrupt status;
-* a tag reused after an abort before the next reset, a rejected descriptor
-  or an error response in an epoch that ends in an abort, and a ring index
-  near the 16-bit wrap, because the rings restart at 0 after every reset.
+* an error on the channel stream of a case that holds each job's received
+  vectors for its channel, because beats after a missing TLAST on a job's
+  last column wait for the next job and would hold that job's vectors too;
+* a tag reused after an abort before the next reset, and a rejected
+  descriptor or an error response in an epoch that ends in an abort;
+* a foreign start beat in an epoch that ends in an abort without a reset,
+  because a beat still at its source at the abort is taken in the next
+  epoch, whose model does not hold it, and counted in that epoch's first
+  job;
+* a completion ring index near the 16-bit wrap, because CPL_PROD is read
+  only and restarts at 0 after every reset, so only a run of 65,534
+  records would reach it.
 
-Two named cases in the ``ci`` group came out of the soak and are on the
-known-failing list: ``abort_last_beat`` (an abort written in the cycle a
-job's last LLR beat is accepted, with a second job in flight) and
-``abort_after_last_beat`` (an abort just after the last beat of two complete
-jobs, whose second record follows ABORT_DONE).
+Two named cases in the ``ci`` group came out of the soak:
+``abort_last_beat`` and ``abort_after_last_beat`` (Records around
+ABORT_DONE).
 
 Reduced build
 -------------

@@ -40,6 +40,8 @@ module tb_ldg_top;
     // Last beats of the previous epoch's streams that are still waiting at the ports when this
     // epoch starts, such as a first beat held over an abort and the beats behind it
     int carry[NUM_STREAMS] = '{0, 0, 0};
+    // Cycles from the epoch's start for which the LLR sink is held
+    int llr_hold = 0;
     epoch_data previous;
   endclass
 
@@ -274,6 +276,11 @@ module tb_ldg_top;
           rc = $fscanf(fd, "%d", epoch.reset_after);
           if (rc != 1 || epoch == null) $fatal(1, "bad reset_after line in %s", path);
         end
+        "llr_hold": begin
+          rc = $fscanf(fd, "%d", value);
+          if (rc != 1 || epoch == null) $fatal(1, "bad llr_hold line in %s", path);
+          epoch.llr_hold = value;
+        end
         "desc": begin
           rc = $fscanf(fd, "%d %h", index, desc_bits);
           if (rc != 2 || epoch == null) $fatal(1, "bad desc line in %s", path);
@@ -468,6 +475,7 @@ module tb_ldg_top;
   int posted_slots[$];
   int pending_error_code[$];
   int pending_error_index[$];
+  bit pending_error_rejected[$];
   bit cancelled_carry[256];
 
   // Abort of the running epoch, seen at the ports. abort_edge is the cycle of the edge that ends
@@ -504,6 +512,17 @@ module tb_ldg_top;
   record_t aborted_records[$];
   int aborted_record_jobs[$];
   bit re_at_abort_edge;
+
+  // Status-0 records of jobs complete at the abort that are still unwritten at ABORT_DONE, with
+  // each job's first input and last output cycles. Record writes from number late_boundary on
+  // belong to the next epoch.
+  record_t late_records[$];
+  longint late_first_in[$];
+  longint late_last_out[$];
+  string late_inputs[$];
+  int write_addresses;
+  int late_boundary;
+  int write_error_halts;
 
   // Trigger of the next epoch
   epoch_data watched;
@@ -548,8 +567,11 @@ module tb_ldg_top;
   endfunction
 
   // Cycle in which each input beat was accepted, by source id, for beats carried into the next
-  // epoch
+  // epoch, and the id of each model job's last channel beat
   longint taken_cycle[NUM_STREAMS][int];
+  int chan_last_id[int];
+  bit channel_gate_live;
+  bit channel_gate_hold;
 
   // Inputs: first accepted beat of every job and last beat of every RE
   function automatic void note_input(int stream, int id, longint when);
@@ -984,54 +1006,10 @@ module tb_ldg_top;
     end
   endfunction
 
-  // Completion records against the model, and cycles against the ports
-  function automatic void check_record(logic [AXI_ADDR_W-1:0] entry_addr,
-                                       logic [8*RECORD_BYTES-1:0] entry_data,
-                                       logic [1:0] entry_resp);
-    record_t seen;
-    record_t expected;
+  // Record of a job that ran to its end against the model, and cycles against the ports
+  function automatic void check_complete_record(record_t seen, record_t expected, longint first,
+                                                longint last, string inputs);
     record_t seen_masked;
-    int j;
-    longint measured;
-    int slot;
-    logic [AXI_ADDR_W-1:0] address;
-    last_progress = cycle;
-    seen = record_t'(entry_data);
-    if (input_log) begin
-      $display("input %0d: record index %0d status %0d flags %b re_count %0d framing %0d tag %0d",
-               cycle, seen.index, seen.status, seen.flags, seen.re_count, seen.framing_errors,
-               seen.tag_errors);
-    end
-    slot = records_written % cpl_size;
-    address = CPL_BASE + 64'(RECORD_BYTES) * 64'(slot);
-    records_written++;
-    if (entry_addr != address) begin
-      fail($sformatf(
-           "record %0d written at %h, expected %h", records_written - 1, entry_addr, address));
-    end
-    if (entry_resp != 2'b00) begin
-      pending_error_code.push_back(int'(ERR_AXI_WRITE));
-      pending_error_index.push_back(int'(seen.index));
-    end
-    if (model == null || rec_next >= model.records.size()) begin
-      fail($sformatf("unexpected record, index %0d status %0d", seen.index, seen.status));
-      return;
-    end
-    expected = model.records[rec_next];
-    j = model.record_job[rec_next];
-    rec_next++;
-    if (expected.status == STATUS_MALFORMED || expected.status == STATUS_AXI_ERROR) begin
-      pending_error_code.push_back(int'(expected.error_code));
-      pending_error_index.push_back(int'(expected.index));
-    end
-
-    record_cycle[j] = cycle;
-    if (stopped_by_abort(j)) begin
-      aborted_records.push_back(seen);
-      aborted_record_jobs.push_back(j);
-      return;
-    end
-
     seen_masked = seen;
     seen_masked.cycles = expected.cycles;
     if (seen_masked != expected) begin
@@ -1079,28 +1057,95 @@ module tb_ldg_top;
     end
 
     // Cycles from the first accepted input beat to the last output beat
-    if (expected.status == STATUS_OK) begin
-      if (first_in[j] < 0 || last_out[j] < 0) begin
-        if (seen.cycles != 0 && expected.re_count != 0 && first_in[j] >= 0) begin
-          fail($sformatf("job %0d: record cycles %0d without output", expected.index, seen.cycles));
-        end
-      end else begin
-        measured = last_out[j] - first_in[j];
-        if (knob("dropped_first_job", -1) == int'(expected.index)) check_dropped_first(j);
-        if (longint'(seen.cycles) != measured) begin
-          fail($sformatf(
-               "job %0d: record cycles %0d, measured %0d (first rx %0d, chan %0d, sym %0d, last out %0d)",
-               expected.index,
-               seen.cycles,
-               measured,
-               first_in_stream[j][STREAM_RX],
-               first_in_stream[j][STREAM_CHAN],
-               first_in_stream[j][STREAM_SYM],
-               last_out[j]
-               ));
-        end
+    if (expected.status != STATUS_OK) return;
+    if (first < 0 || last < 0) begin
+      if (seen.cycles != 0 && expected.re_count != 0 && first >= 0) begin
+        fail($sformatf("job %0d: record cycles %0d without output", expected.index, seen.cycles));
       end
+    end else if (longint'(seen.cycles) != last - first) begin
+      fail($sformatf(
+           "job %0d: record cycles %0d, measured %0d (%s, last out %0d)",
+           expected.index,
+           seen.cycles,
+           last - first,
+           inputs,
+           last
+           ));
     end
+  endfunction
+
+  function automatic string first_inputs(int j);
+    return $sformatf("first rx %0d, chan %0d, sym %0d", first_in_stream[j][STREAM_RX],
+                     first_in_stream[j][STREAM_CHAN], first_in_stream[j][STREAM_SYM]);
+  endfunction
+
+  function automatic void expect_error(int code, int index, bit rejected);
+    pending_error_code.push_back(code);
+    pending_error_index.push_back(index);
+    pending_error_rejected.push_back(rejected);
+  endfunction
+
+  // Completion records in descriptor order, the first ones of an epoch possibly still those of
+  // the epoch before its abort
+  function automatic void check_record(logic [AXI_ADDR_W-1:0] entry_addr,
+                                       logic [8*RECORD_BYTES-1:0] entry_data,
+                                       logic [1:0] entry_resp);
+    record_t seen;
+    record_t expected;
+    int j;
+    int slot;
+    bit rejected;
+    logic [AXI_ADDR_W-1:0] address;
+    last_progress = cycle;
+    seen = record_t'(entry_data);
+    if (input_log) begin
+      $display("input %0d: record index %0d status %0d flags %b re_count %0d framing %0d tag %0d",
+               cycle, seen.index, seen.status, seen.flags, seen.re_count, seen.framing_errors,
+               seen.tag_errors);
+    end
+    slot = records_written % cpl_size;
+    address = CPL_BASE + 64'(RECORD_BYTES) * 64'(slot);
+    records_written++;
+    if (entry_addr != address) begin
+      fail($sformatf(
+           "record %0d written at %h, expected %h", records_written - 1, entry_addr, address));
+    end
+
+    if (entry_resp != 2'b00) write_error_halts++;
+    if (late_records.size() > 0) begin
+      if (entry_resp != 2'b00) expect_error(int'(ERR_AXI_WRITE), int'(seen.index), 1'b0);
+      check_complete_record(seen, late_records.pop_front(), late_first_in.pop_front(),
+                            late_last_out.pop_front(), late_inputs.pop_front());
+      return;
+    end
+
+    if (model == null || rec_next >= model.records.size()) begin
+      if (entry_resp != 2'b00) expect_error(int'(ERR_AXI_WRITE), int'(seen.index), 1'b0);
+      fail($sformatf("unexpected record, index %0d status %0d", seen.index, seen.status));
+      return;
+    end
+    expected = model.records[rec_next];
+    j = model.record_job[rec_next];
+    rec_next++;
+
+    // A rejected descriptor's record whose write fails raises one error, that of the write
+    rejected = expected.status == STATUS_MALFORMED || expected.status == STATUS_AXI_ERROR;
+    if (entry_resp != 2'b00)
+      expect_error(int'(ERR_AXI_WRITE), rejected ? int'(expected.index) : int'(seen.index),
+                   rejected);
+    else if (rejected) expect_error(int'(expected.error_code), int'(expected.index), 1'b1);
+
+    record_cycle[j] = cycle;
+    if (stopped_by_abort(j)) begin
+      aborted_records.push_back(seen);
+      aborted_record_jobs.push_back(j);
+      return;
+    end
+
+    if (expected.status == STATUS_OK && first_in[j] >= 0 && last_out[j] >= 0 &&
+        knob("dropped_first_job", -1) == int'(expected.index))
+      check_dropped_first(j);
+    check_complete_record(seen, expected, first_in[j], last_out[j], first_inputs(j));
   endfunction
 
   // Port events of the abort and of the triggers
@@ -1109,7 +1154,8 @@ module tb_ldg_top;
     if (rst_ni) begin
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
         write_open = 1'b1;
-        records_in_epoch++;
+        if (write_addresses >= late_boundary) records_in_epoch++;
+        write_addresses++;
         if (watched != null && watched.at_event == "record" && trigger_cycle < 0 &&
             watched.at_args[0] == records_in_epoch)
           trigger_cycle = cycle;
@@ -1358,6 +1404,11 @@ module tb_ldg_top;
     reg_expect(REG_DESC_BASE_LO, DESC_BASE[31:0], "DESC_BASE_LO low bits");
     reg_write(REG_DESC_BASE_HI, DESC_BASE[63:32]);
     reg_write(REG_DESC_SIZE, desc_size);
+    if (knob("desc_start", 0) != 0) begin
+      reg_write(REG_DESC_CONS, knob("desc_start", 0));
+      reg_write(REG_DESC_PROD, knob("desc_start", 0));
+      reg_expect(REG_DESC_CONS, knob("desc_start", 0), "DESC_CONS after its write");
+    end
     reg_write(REG_CPL_BASE_LO, CPL_BASE[31:0] | 32'h7f);
     reg_expect(REG_CPL_BASE_LO, CPL_BASE[31:0], "CPL_BASE_LO low bits");
     reg_write(REG_CPL_BASE_HI, CPL_BASE[63:32]);
@@ -1386,9 +1437,22 @@ module tb_ldg_top;
     u_mem.write_data.delete();
     u_mem.write_resp.delete();
     records_written = 0;
-    desc_prod = 0;
+    write_addresses = 0;
+    late_boundary = 0;
+    write_error_halts = 0;
+    desc_prod = knob("desc_start", 0);
     pending_error_code.delete();
     pending_error_index.delete();
+    pending_error_rejected.delete();
+
+    // A reset may come before the records that followed an abort, and they are then never written
+    if (late_records.size() > 0) begin
+      $display("reset with %0d status-0 records of the aborted epoch unwritten", late_records.size());
+    end
+    late_records.delete();
+    late_first_in.delete();
+    late_last_out.delete();
+    late_inputs.delete();
   endtask
 
   // Release, optionally with an APB access in the first cycle after
@@ -1463,7 +1527,7 @@ module tb_ldg_top;
     reg_read(REG_DESC_CONS, consumer);
     if (bit_order_pending && posted == knob(
             "bit_order_from", 0
-        ) && int'(consumer[15:0]) == posted) begin
+        ) && int'(consumer[15:0]) == (knob("desc_start", 0) + posted) % desc_size) begin
       write_bit_order();
       bit_order_pending = 1'b0;
     end
@@ -1528,6 +1592,7 @@ module tb_ldg_top;
     logic [31:0] consumer;
     int code;
     int index;
+    bit rejected;
     reg_read(REG_IRQ_STATUS, status);
     check_job_done(status, cycle - 1);
     if (status[IRQ_W-1:0] == 0) begin
@@ -1550,16 +1615,21 @@ module tb_ldg_top;
       if (!block_status[STATUS_HALTED]) fail("ERROR interrupt without STATUS.HALTED");
       if (pending_error_code.size() == 0) begin
         fail($sformatf("unexpected ERROR interrupt, ERROR_INFO %h", info));
-        code  = int'(info[7:0]);
+        code = int'(info[7:0]);
         index = int'(info[31:16]);
+        rejected = code != int'(ERR_AXI_WRITE);
       end else begin
-        code  = pending_error_code.pop_front();
+        code = pending_error_code.pop_front();
         index = pending_error_index.pop_front();
+        rejected = pending_error_rejected.pop_front();
         if (info[7:0] != 8'(code) || info[31:16] != 16'(index)) begin
           fail($sformatf("ERROR_INFO %h, expected code %0d index %0d", info, code, index));
         end
-        // An error record raises ERROR in the cycle it raises JOB_DONE
-        if (!status[IRQ_JOB_DONE]) begin
+        // An error record raises ERROR in the cycle it raises JOB_DONE. If that cycle falls
+        // between a read of IRQ_STATUS and the W1C write of the JOB_DONE it showed, the write
+        // clears JOB_DONE alone.
+        if (!status[IRQ_JOB_DONE] && record_done_edges.size() > 0 &&
+            record_done_edges[record_done_edges.size()-1] > job_done_clear_edge + APB_SLACK) begin
           fail($sformatf(
                "IRQ_STATUS %h: ERROR for the record of descriptor %0d without JOB_DONE",
                status,
@@ -1581,13 +1651,13 @@ module tb_ldg_top;
       end
 
       // The ring halts on a rejected descriptor, so DESC_CONS still points at it
-      if (code != int'(ERR_AXI_WRITE)) begin
+      if (rejected) begin
         reg_read(REG_DESC_CONS, consumer);
         if (int'(consumer[15:0]) != index % desc_size) begin
           fail($sformatf("DESC_CONS %0d while halted on descriptor %0d", consumer[15:0], index));
         end
       end
-      if (code != int'(ERR_AXI_WRITE)) reg_write(REG_DESC_CONS, (index + 1) % desc_size);
+      if (rejected) reg_write(REG_DESC_CONS, (index + 1) % desc_size);
       reg_write(REG_CTRL, (1 << CTRL_ENABLE) | (1 << CTRL_RESTART));
       reg_read(REG_STATUS, block_status);
       if (block_status[STATUS_HALTED]) fail("STATUS.HALTED stays set after RESTART");
@@ -1726,6 +1796,8 @@ module tb_ldg_top;
     llr_next = 0;
     pre_next = 0;
     rec_next = 0;
+    channel_gate_live = 1'b0;
+    channel_gate_hold = 1'b0;
     first_in.delete();
     first_in_stream.delete();
     last_out.delete();
@@ -1808,6 +1880,12 @@ module tb_ldg_top;
           epoch.beats[STREAM_CHAN][n].last
       );
     end
+    chan_last_id.delete();
+    foreach (model.uses[STREAM_CHAN][n]) begin
+      if (model.uses[STREAM_CHAN][n].job >= 0)
+        chan_last_id[model.uses[STREAM_CHAN][n].job] = source_base[STREAM_CHAN] + n;
+    end
+    channel_gate_live = knob("rx_after_job_chan", 0) != 0;
     foreach (epoch.beats[STREAM_SYM][n]) begin
       id = u_sym_source.push(
           NARROW_W'(epoch.beats[STREAM_SYM][n].data),
@@ -1823,6 +1901,35 @@ module tb_ldg_top;
     u_chan_source.hold = chan_hold;
   endfunction
 
+  // With rx_after_job_chan, a job's received vectors or layer symbols are offered only once the
+  // block has taken the job's last channel beat. Each job waits for its own channel alone,
+  // because a later job's channel can wait for the vectors of the job before it.
+  function automatic bit waits_for_channel(int stream);
+    int position;
+    int job;
+    if (stream == STREAM_RX) begin
+      if (u_rx_source.queue.size() == 0) return 1'b0;
+      position = u_rx_source.queue[0].id - source_base[stream];
+    end else begin
+      if (u_sym_source.queue.size() == 0) return 1'b0;
+      position = u_sym_source.queue[0].id - source_base[stream];
+    end
+    if (position < 0 || position >= model.uses[stream].size()) return 1'b0;
+    if (!model.beats[stream][position].user.sof) return 1'b0;
+    job = model.uses[stream][position].job;
+    return job >= 0 && chan_last_id.exists(job) &&
+        !taken_cycle[STREAM_CHAN].exists(chan_last_id[job]);
+  endfunction
+
+  // The gate is applied on every falling edge, also while the epoch's loop waits in an APB
+  // access, because a start beat may reach the head of its source in any cycle
+  always @(negedge clk_i) begin
+    if (channel_gate_live && model != null) begin
+      u_rx_source.hold  = channel_gate_hold || waits_for_channel(STREAM_RX);
+      u_sym_source.hold = channel_gate_hold || waits_for_channel(STREAM_SYM);
+    end
+  end
+
   function automatic bit is_abort(epoch_data epoch);
     return epoch != null && (epoch.kind == "abort" || epoch.kind == "abort_reset");
   endfunction
@@ -1835,7 +1942,7 @@ module tb_ldg_top;
     $display("model: %0d LLR beats, %0d precoded beats, %0d records", model.llr.size(),
              model.pre.size(), model.records.size());
     epoch_live = 1'b1;
-    hold_sources(1'b0, 1'b0);
+    hold_sources(knob("rx_after_job_chan", 0) != 0, 1'b0);
     push_beats(epoch);
     posted = 0;
     if (now) begin
@@ -1914,6 +2021,11 @@ module tb_ldg_top;
     start_abort(e);
   endtask
 
+  function automatic bit written_between(logic [31:0] value, int low, int high, int modulo);
+    for (int n = low; n <= high; n++) if (value == n % modulo) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Register checks once irq_o shows ABORT_DONE, and the start of the next epoch
   task automatic finish_abort(int e, epoch_data next);
     logic [31:0] status;
@@ -1921,7 +2033,11 @@ module tb_ldg_top;
     logic [31:0] consumer;
     longint took;
     bit now;
+    int job;
+    int written_at_done;
+    logic [31:0] count;
     abort_done_cycle = cycle;
+    written_at_done = records_written;
     took = abort_done_cycle - abort_edge;
     $display(
         "ABORT_DONE at cycle %0d, %0d cycles after the write, %0d of them waiting on streams or memory",
@@ -1944,9 +2060,31 @@ module tb_ldg_top;
              ));
       end
     end
-    if (rec_next != model.records.size()) begin
-      fail($sformatf("ABORT_DONE with %0d of %0d records written", rec_next, model.records.size()));
+
+    // Records still to come must be those of jobs complete at the abort's edge. Every aborted
+    // job's record and every rejected descriptor's record comes before ABORT_DONE.
+    for (int n = rec_next; n < model.records.size(); n++) begin
+      job = model.record_job[n];
+      if (model.records[n].status != STATUS_OK || stopped_by_abort(job)) begin
+        fail($sformatf(
+             "ABORT_DONE before the record of job %0d (%s)",
+             model.records[n].index,
+             model.records[n].status != STATUS_OK ? "rejected descriptor" : "aborted"
+             ));
+      end else begin
+        $display("job %0d complete at the abort, its record follows ABORT_DONE",
+                 model.records[n].index);
+        if (knob("dropped_first_job", -1) == int'(model.records[n].index) &&
+            first_in[job] >= 0 && last_out[job] >= 0)
+          check_dropped_first(job);
+        late_records.push_back(model.records[n]);
+        late_first_in.push_back(first_in[job]);
+        late_last_out.push_back(last_out[job]);
+        late_inputs.push_back(first_inputs(job));
+      end
     end
+    rec_next = model.records.size();
+    late_boundary = records_written + late_records.size();
     for (int stream = 0; stream < NUM_OUT_STREAMS; stream++) begin
       if (open_job[stream] >= 0) begin
         fail($sformatf(
@@ -1970,12 +2108,29 @@ module tb_ldg_top;
     reg_read(REG_IRQ_STATUS, irq_status);
     check_job_done(irq_status, cycle - 1);
     if (!irq_status[IRQ_ABORT_DONE]) fail("irq_o high without IRQ_STATUS.ABORT_DONE");
-    if (records_written > records_before_abort && !irq_status[IRQ_JOB_DONE]) begin
+    if (written_at_done > records_before_abort && !irq_status[IRQ_JOB_DONE]) begin
       fail("records written during the abort without IRQ_STATUS.JOB_DONE");
     end
     if (!now) begin
-      reg_expect(REG_JOBS_DONE, records_written, "JOBS_DONE after the abort");
-      reg_expect(REG_CPL_PROD, records_written % cpl_size, "CPL_PROD after the abort");
+      // A record that follows ABORT_DONE may be counted by the time of the read
+      reg_read(REG_JOBS_DONE, count);
+      if (!written_between(count, written_at_done, records_written, 1 << 30)) begin
+        fail($sformatf(
+             "JOBS_DONE after the abort reads %0d, %0d to %0d records written",
+             count,
+             written_at_done,
+             records_written
+             ));
+      end
+      reg_read(REG_CPL_PROD, count);
+      if (!written_between(count, written_at_done, records_written, cpl_size)) begin
+        fail($sformatf(
+             "CPL_PROD after the abort reads %0d, %0d to %0d records written",
+             count,
+             written_at_done,
+             records_written
+             ));
+      end
       // A fetch that met the abort was discarded and is made again. With an error record
       // written, the ring stays halted on the rejected descriptor until software restarts it.
       reg_read(REG_DESC_CONS, consumer);
@@ -2024,6 +2179,8 @@ module tb_ldg_top;
     longint next_cons_update;
     longint epoch_start;
     longint status_poll;
+    longint next_poll;
+    longint hold_end;
     logic [31:0] status;
     bit stop;
     bit fired;
@@ -2058,7 +2215,7 @@ module tb_ldg_top;
       if (first_cycle) begin
         push_beats(epoch);
         pushed_early = 1'b1;
-        hold_sources(1'b0, 1'b0);
+        hold_sources(knob("rx_after_job_chan", 0) != 0, 1'b0);
         epoch_live = 1'b1;
       end
       release_reset(first_cycle);
@@ -2082,8 +2239,9 @@ module tb_ldg_top;
 
     // Streams, held back where the case asks
     if (!pushed_early) begin
-      hold_sources(knob("rx_after_chan", 0) != 0 || knob("stream_delay", 0) != 0, knob(
-                   "stream_delay", 0) != 0);
+      hold_sources(knob("rx_after_chan", 0) != 0 || knob("rx_after_job_chan", 0) != 0 || knob(
+                   "stream_delay", 0) != 0, knob("stream_delay", 0) != 0);
+      channel_gate_hold = knob("stream_delay", 0) != 0;
       push_beats(epoch);
     end
 
@@ -2100,13 +2258,24 @@ module tb_ldg_top;
     last_progress = cycle;
     epoch_start = cycle;
     status_poll = cycle;
+    next_poll = (cycle + 63) / 64 * 64;
+    hold_end = epoch_start + longint'(epoch.llr_hold);
+    if (e > 0) begin
+      llr_hold_done   = 1'b0;
+      u_llr_sink.hold = epoch.llr_hold > 0;
+    end
     if (next != null && next.at_event == "cycle") trigger_cycle = cycle;
 
     stop = 1'b0;
     while (!stop) begin
       @(negedge clk_i);
 
-      // LLR sink held from the start, up to a time or up to a while after the abort
+      // LLR sink held from the start, up to a time or up to a while after the abort. Later
+      // epochs hold it for their own time.
+      if (e > 0 && epoch.llr_hold > 0 && !llr_hold_done) begin
+        u_llr_sink.hold = cycle < hold_end;
+        llr_hold_done   = !u_llr_sink.hold;
+      end
       if (e == 0 && !llr_hold_done) begin
         if (knob("llr_hold", 0) > 0) begin
           u_llr_sink.hold = cycle < epoch_start + longint'(knob("llr_hold", 0));
@@ -2118,8 +2287,11 @@ module tb_ldg_top;
         end
       end
 
-      if (!pushed_early) begin
-        stream_hold = knob("stream_delay", 0) != 0 && cycle < release_cycle;
+      stream_hold = !pushed_early && knob("stream_delay", 0) != 0 && cycle < release_cycle;
+      channel_gate_hold = stream_hold;
+      if (channel_gate_live) begin
+        u_chan_source.hold = stream_hold;
+      end else if (!pushed_early) begin
         hold_sources(stream_hold || (knob("rx_after_chan", 0) != 0 && !u_chan_source.idle()),
                      stream_hold);
       end
@@ -2137,7 +2309,13 @@ module tb_ldg_top;
         if (irq && !abort_done) finish_abort(e, next);
       end else if (knob("irq_poll", 0) != 0) begin
         if (irq) fail("irq_o high with every IRQ_ENABLE bit clear");
-        if (cycle % 64 == 0) service_irq(1'b1);
+
+        // A poll whose tick went to a descriptor post or another access is made late, not
+        // skipped, because posts repeat on every tick while the descriptor ring is full
+        if (cycle >= next_poll) begin
+          next_poll = (cycle / 64 + 1) * 64;
+          service_irq(1'b1);
+        end
       end else if (irq) begin
         service_irq(1'b0);
       end
@@ -2214,6 +2392,8 @@ module tb_ldg_top;
   task automatic final_checks();
     logic [31:0] data;
     int named;
+    int fetch;
+    int repeats;
     repeat (300) @(negedge clk_i);
     if (knob("irq_poll", 0) != 0) service_irq(1'b1);
     while (irq) begin
@@ -2221,6 +2401,10 @@ module tb_ldg_top;
       @(negedge clk_i);
     end
     if (!epoch_complete()) fail("outputs or records missing at the end");
+    if (late_records.size() > 0) begin
+      fail($sformatf("%0d status-0 records of complete jobs never written after an abort",
+                     late_records.size()));
+    end
     named = (knob("cut_job", -1) >= 0 ? 1 : 0) + (knob("next_job", -1) >= 0 ? 1 : 0);
     if (case_records_found != named) begin
       fail($sformatf(
@@ -2235,16 +2419,30 @@ module tb_ldg_top;
     if (data[STATUS_BUSY] || data[STATUS_HALTED] || data[STATUS_ABORTING]) begin
       fail($sformatf("STATUS %h at the end", data));
     end
-    if (u_mem.reads.size() != posted_slots.size()) begin
+
+    // A fetch that the halt of a failed record write meets is discarded and made again
+    // (interface specification, Concurrent requests), so each error response allows one repeat
+    // of the read before it
+    fetch = 0;
+    repeats = 0;
+    foreach (u_mem.reads[n]) begin
+      if (fetch < posted_slots.size() &&
+          u_mem.reads[n] == DESC_BASE + 64'(DESC_BYTES * posted_slots[fetch])) begin
+        fetch++;
+      end else if (n > 0 && repeats < write_error_halts && u_mem.reads[n] == u_mem.reads[n-1]) begin
+        repeats++;
+        $display("fetch %0d at %h made again after a record write error", n, u_mem.reads[n]);
+      end else begin
+        if (fetch < posted_slots.size()) begin
+          fail($sformatf(
+               "fetch %0d at %h, expected ring slot %0d", n, u_mem.reads[n], posted_slots[fetch]));
+        end
+        break;
+      end
+    end
+    if (u_mem.reads.size() != posted_slots.size() + repeats) begin
       fail($sformatf(
            "%0d descriptor fetches for %0d descriptors", u_mem.reads.size(), posted_slots.size()));
-    end else begin
-      foreach (posted_slots[n]) begin
-        if (u_mem.reads[n] != DESC_BASE + 64'(DESC_BYTES * posted_slots[n])) begin
-          fail($sformatf(
-               "fetch %0d at %h, expected ring slot %0d", n, u_mem.reads[n], posted_slots[n]));
-        end
-      end
     end
     foreach (u_mem.protocol_messages[n]) fail($sformatf("AXI4: %s", u_mem.protocol_messages[n]));
     check_invariant();
@@ -2373,6 +2571,11 @@ module tb_ldg_top;
     trigger_cycle = -1;
     records_in_epoch = 0;
     reads_in_epoch = 0;
+    write_addresses = 0;
+    late_boundary = 0;
+    write_error_halts = 0;
+    channel_gate_live = 1'b0;
+    channel_gate_hold = 1'b0;
     rx_stall_run = 0;
     read_open = 1'b0;
     write_open = 1'b0;
