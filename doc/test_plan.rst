@@ -773,6 +773,107 @@ in every other case.
      - t saturates in at least 10 REs and the downlink record counts at
        least one output saturation, both from the model, or the case fails
 
+AXI4 memory model
+-----------------
+
+The top-level testbench's memory (``ldg_axi_mem``) answers the manager port
+the way interconnects and memory controllers do. By default it raises
+ARREADY, AWREADY and WREADY and offers R beats in 70% of cycles and sends B
+after a random latency of up to ``axi_latency`` cycles, and every case
+written before the knobs below keeps that stimulus. A case changes the
+behaviour with these knobs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - knob
+     - default
+     - effect
+   * - ``axi_aw_rule``
+     - 0
+     - AWREADY is independent of W (0), raised only once the burst's
+       WVALID has been seen (1), raised only after its WLAST beat was taken
+       (2), or one of these drawn per burst (3)
+   * - ``axi_w_ahead``
+     - 0
+     - W beats may be taken before the burst's AW handshake. Rule 2 takes
+       them ahead in any case
+   * - ``axi_ar_gap``, ``axi_r_gap``, ``axi_aw_gap``, ``axi_w_gap``,
+       ``axi_b_gap``
+     - 30, 30, 30, 30, 0
+     - percentage of cycles in which ARREADY, RVALID, AWREADY, WREADY or
+       BVALID is withheld
+   * - ``axi_gap_length``
+     - 1
+     - a withheld channel stays withheld for 1 to this many cycles
+   * - ``axi_decerr``
+     - 0
+     - error responses are DECERR instead of SLVERR, on reads and writes
+   * - ``axi_read_error_beat``
+     - -1
+     - the one beat of the read chosen by ``read_error_index`` that carries
+       the error response, or every beat (-1)
+
+``read_error_index`` and ``write_error_record`` still choose the erroneous
+read and write. An error response on any beat of a descriptor read makes the
+whole read fail, so the model gives the job the same status-2 record
+whichever beat carries it.
+
+The memory also checks the manager and fails the case on any finding:
+
+* ARVALID, AWVALID and WVALID stay high with an unchanged payload until
+  their handshake;
+* a read is an INCR burst of eight 8-byte beats with ARID 0 and ARCACHE
+  0b0011 on a 64-byte boundary, a write an INCR burst of sixteen 8-byte
+  beats with AWID 0 on a 128-byte boundary, and neither crosses a 4 KB
+  boundary;
+* WLAST is set on the last beat of the burst and on no other, and every
+  strobe is set;
+* the first W beat is offered in the cycle AWVALID rises, and WVALID is
+  never high before the burst's AWVALID;
+* at most one read and one write burst are outstanding, and no W beat is
+  taken without a burst to belong to.
+
+The interface specification asks nothing of BREADY and RREADY outside
+reset, where the testbench's port assertions check them, so the memory does
+not check them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - case
+     - memory
+     - checked beyond the model
+   * - ``axi_aw_after_wvalid``
+     - rule 1, with five short jobs of MMSE, box and downlink mode
+     - none
+   * - ``axi_aw_after_wlast``
+     - rule 2, the same jobs
+     - all five addresses taken after WLAST, all 80 beats ahead
+   * - ``axi_w_ahead``
+     - W ahead, AWREADY withheld in 80% of cycles in runs of up to 8
+     - at least one beat taken ahead
+   * - ``axi_slow_channels``
+     - every channel withheld in 80% of cycles in runs of up to 16, and a
+       latency of up to 40 cycles
+     - none
+   * - ``axi_random_subordinate_a``
+     - random knobs. An uplink and a downlink job aborted two cycles after
+       the first record's AW handshake, then jobs on their bundles
+     - the abort's records and timing, as in every abort case
+   * - ``axi_random_subordinate_b``
+     - random knobs. Six random jobs of every mode and an error response on
+       the read of descriptor 2
+     - ERROR, ERROR_INFO and HALTED, then RESTART
+   * - ``axi_read_decerr_beat``
+     - DECERR on beat 3 of the read of descriptor 1, OKAY on the others
+     - status-2 record with ``ERR_AXI_READ``, ERROR and HALTED
+   * - ``axi_write_decerr``
+     - DECERR on the write response of the second record
+     - ERROR with ``ERR_AXI_WRITE``, HALTED, and the record counted
+
 Random soak
 -----------
 
@@ -799,6 +900,9 @@ of it or inside it). Stream gaps, backpressure up to 95%, an LLR stall of up
 to 6,000 cycles at the start, AXI4 latency up to 40 cycles, rings of 2 to 16
 entries, a completion consumer held back, polled interrupts, a random bit
 order, rejected descriptors and AXI4 error responses are drawn as knobs.
+The memory's behaviour is drawn as well (``axi_subordinate_knobs``), from
+a seed of its own taken from the case name, so that every other draw of a
+soak case is the same as before the memory had these knobs.
 
 Some corners are left out by the generator, because the testbench cannot
 run them:

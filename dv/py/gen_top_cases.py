@@ -10,6 +10,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from ldg_stim import (  # noqa: E402
+    AW_AFTER_WLAST,
+    AW_AFTER_WVALID,
     AXIS_BITS,
     MAX_ANT,
     MAX_LAYERS,
@@ -20,6 +22,7 @@ from ldg_stim import (  # noqa: E402
     Case,
     Epoch,
     Job,
+    axi_subordinate_knobs,
     canonical_bit_order,
     channel_exponent,
     fill_downlink_data,
@@ -1982,6 +1985,86 @@ def desc_rejected_write_error(name):
     return result
 
 
+# AXI4 memory behaving as interconnects and memory controllers do
+
+
+def subordinate_jobs(rng, epoch):
+    """Five short jobs of every mode, so that reads and record writes follow each other closely"""
+    epoch.add(uplink(rng, 0, layers=4, iterations=2, bundle_size=2, bundle_count=2, symbols=2), rng)
+    epoch.add(downlink(rng, 1, layers=3, iterations=2, bundle_size=2, bundle_count=1, symbols=2), rng)
+    epoch.add(uplink(rng, 2, mode=MODE_BOX, layers=2, iterations=3, bundle_size=3, bundle_count=1, symbols=1,
+                     first_bundle=2), rng)
+    epoch.add(uplink(rng, 3, layers=1, iterations=1, bundle_size=1, bundle_count=1, symbols=1, first_bundle=3), rng)
+    epoch.add(downlink(rng, 4, layers=2, iterations=1, bundle_size=1, bundle_count=2, symbols=1, first_bundle=145),
+              rng)
+
+
+def subordinate_case(name, **knobs):
+    result = new_case(name, "ci", **knobs)
+    rng = rng_of(name)
+    epoch = Epoch()
+    subordinate_jobs(rng, epoch)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def axi_aw_after_wvalid(name):
+    """AWREADY only once the burst's WVALID has been seen"""
+    return subordinate_case(name, axi_aw_rule=AW_AFTER_WVALID)
+
+
+@case()
+def axi_aw_after_wlast(name):
+    """AWREADY only after the burst's WLAST beat was taken, so every record's data goes first"""
+    return subordinate_case(name, axi_aw_rule=AW_AFTER_WLAST, axi_min_late_addresses=5,
+                            axi_min_early_beats=5 * 16)
+
+
+@case()
+def axi_w_ahead(name):
+    """W beats taken ahead of a slow AW channel"""
+    return subordinate_case(name, axi_w_ahead=1, axi_aw_gap=80, axi_gap_length=8, axi_min_early_beats=1)
+
+
+@case()
+def axi_slow_channels(name):
+    """Long gaps on every AXI4 channel and the longest read and write latency"""
+    return subordinate_case(name, axi_ar_gap=80, axi_r_gap=80, axi_aw_gap=80, axi_w_gap=80, axi_b_gap=80,
+                            axi_gap_length=16, axi_latency=40)
+
+
+@case()
+def axi_random_subordinate_a(name):
+    """Uplink and downlink jobs under a random memory, aborted at the first record write, then new
+    jobs on their bundles. Both jobs are accepted before the abort, as the testbench needs."""
+    knobs = axi_subordinate_knobs(rng_of(name + "/axi"))
+    return abort_at(name, lambda rng: [
+        random_uplink_job(rng, 0, 0, box=True),
+        small_downlink(rng, 1, layers=5, iterations=3, bundle_size=4, bundle_count=3, first_bundle=144),
+    ], ("record", 1, 0, 0, 2), axi_latency=20, **knobs)
+
+
+@case()
+def axi_random_subordinate_b(name):
+    """Jobs of every mode under a random memory, with an error response on a read of descriptor 2"""
+    knobs = axi_subordinate_knobs(rng_of(name + "/axi"))
+    return random_case(name, "ci", 6, box=True, with_downlink=True, read_error_index=2, stream_delay=300,
+                       axi_latency=12, **knobs)
+
+
+@case()
+def axi_read_decerr_beat(name):
+    """DECERR on beat 3 of the read of descriptor 1, every other beat OKAY"""
+    return subordinate_case(name, read_error_index=1, axi_read_error_beat=3, axi_decerr=1, stream_delay=300)
+
+
+@case()
+def axi_write_decerr(name):
+    """DECERR on the write response of the second record"""
+    return subordinate_case(name, write_error_record=1, axi_decerr=1)
+
+
 # Soak: random cases over the whole space of the interface specification, run by make soak rather
 # than CI. Every case draws its own knobs, epochs, jobs and input damage from its name.
 
@@ -2216,6 +2299,9 @@ def soak_case(name):
     aborts = any(kind != "reset" for kind in kinds[1:])
     errors_allowed = not aborts and rng.integers(0, 3) == 0
     knobs = soak_knobs(rng, epoch_count, aborts, errors_allowed)
+
+    # The memory's behaviour has a seed of its own, so that the draws below are as before
+    knobs.update(axi_subordinate_knobs(rng_of(name + "/axi")))
     if epoch_count == 1 and errors_allowed and rng.integers(0, 4) == 0:
         knobs["read_error_index" if rng.integers(0, 2) else "write_error_record"] = 0  # placed below
     result = new_case(name, "soak", **knobs)

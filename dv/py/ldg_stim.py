@@ -435,6 +435,32 @@ class Case:
             out.write("end\n")
 
 
+# AXI4 memory behaviour
+
+AW_FREE, AW_AFTER_WVALID, AW_AFTER_WLAST, AW_RANDOM = 0, 1, 2, 3
+DESC_READ_BEATS = 8
+
+
+def axi_subordinate_knobs(rng):
+    """Random behaviour of the testbench's AXI4 memory, as case knobs"""
+    def gap():
+        return int(rng.choice([0, 10, 30, 50, 80], p=[0.2, 0.3, 0.25, 0.15, 0.1]))
+
+    return dict(
+        axi_aw_rule=int(rng.integers(AW_FREE, AW_RANDOM + 1)),
+        axi_w_ahead=int(rng.integers(0, 2)),
+        axi_ar_gap=gap(),
+        axi_r_gap=gap(),
+        axi_aw_gap=gap(),
+        axi_w_gap=gap(),
+        axi_b_gap=gap(),
+        axi_gap_length=int(rng.choice([1, 1, 2, 8, 32])),
+        axi_decerr=int(rng.integers(0, 2)),
+        # -1 puts the error on every beat of the read
+        axi_read_error_beat=int(rng.integers(-1, DESC_READ_BEATS)),
+    )
+
+
 # Reciprocal arithmetic, for constructing corner inputs
 
 

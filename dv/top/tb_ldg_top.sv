@@ -2214,6 +2214,7 @@ module tb_ldg_top;
   task automatic final_checks();
     logic [31:0] data;
     int named;
+    int needed;
     repeat (300) @(negedge clk_i);
     if (knob("irq_poll", 0) != 0) service_irq(1'b1);
     while (irq) begin
@@ -2247,6 +2248,22 @@ module tb_ldg_top;
       end
     end
     foreach (u_mem.protocol_messages[n]) fail($sformatf("AXI4: %s", u_mem.protocol_messages[n]));
+    $display(
+        "AXI4: %0d write bursts, %0d W beats taken ahead of their address, %0d addresses after WLAST",
+        u_mem.write_bursts, u_mem.early_write_beats, u_mem.late_addresses);
+    needed = knob("axi_min_early_beats", 0);
+    if (u_mem.early_write_beats < needed) begin
+      fail($sformatf(
+           "%0d W beats taken ahead of their address, the case needs %0d",
+           u_mem.early_write_beats,
+           needed
+           ));
+    end
+    needed = knob("axi_min_late_addresses", 0);
+    if (u_mem.late_addresses < needed) begin
+      fail($sformatf(
+           "%0d addresses taken after WLAST, the case needs %0d", u_mem.late_addresses, needed));
+    end
     check_invariant();
   endtask
 
@@ -2414,6 +2431,16 @@ module tb_ldg_top;
     u_pre_sink.stall_percent = knob("pre_bp", 0);
     u_mem.latency_max = knob("axi_latency", 4);
     u_mem.write_error_burst = knob("write_error_record", -1);
+    u_mem.ar_gap = knob("axi_ar_gap", 30);
+    u_mem.r_gap = knob("axi_r_gap", 30);
+    u_mem.aw_gap = knob("axi_aw_gap", 30);
+    u_mem.w_gap = knob("axi_w_gap", 30);
+    u_mem.b_gap = knob("axi_b_gap", 0);
+    u_mem.gap_length = knob("axi_gap_length", 1);
+    u_mem.aw_rule = knob("axi_aw_rule", 0);
+    u_mem.w_ahead = knob("axi_w_ahead", 0) != 0;
+    u_mem.decerr = knob("axi_decerr", 0) != 0;
+    u_mem.read_error_beat = knob("axi_read_error_beat", -1);
     desc_size = knob("desc_size", 16);
     cpl_size = knob("cpl_size", 64);
     if (knob("read_error_index", -1) >= 0) begin
