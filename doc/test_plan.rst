@@ -778,10 +778,9 @@ AXI4 memory model
 
 The top-level testbench's memory (``ldg_axi_mem``) answers the manager port
 the way interconnects and memory controllers do. By default it raises
-ARREADY, AWREADY and WREADY and offers R beats in 70% of cycles and sends B
-after a random latency of up to ``axi_latency`` cycles, and every case
-written before the knobs below keeps that stimulus. A case changes the
-behaviour with these knobs:
+ARREADY, AWREADY and WREADY and offers R beats in 70% of cycles, and sends
+B after a random latency of up to ``axi_latency`` cycles. A case changes
+this behaviour with these knobs:
 
 .. list-table::
    :header-rows: 1
@@ -901,8 +900,8 @@ to 6,000 cycles at the start, AXI4 latency up to 40 cycles, rings of 2 to 16
 entries, a completion consumer held back, polled interrupts, a random bit
 order, rejected descriptors and AXI4 error responses are drawn as knobs.
 The memory's behaviour is drawn as well (``axi_subordinate_knobs``), from
-a seed of its own taken from the case name, so that every other draw of a
-soak case is the same as before the memory had these knobs.
+a seed of its own taken from the case name, so that the other draws of a
+soak case do not depend on it.
 
 Some corners are left out by the generator, because the testbench cannot
 run them:
@@ -916,7 +915,12 @@ run them:
   attempt takes the 64-cycle tick that polls the interrupt status;
 * a tag reused after an abort before the next reset, a rejected descriptor
   or an error response in an epoch that ends in an abort, and a ring index
-  near the 16-bit wrap, because the rings restart at 0 after every reset.
+  near the 16-bit wrap, because the rings restart at 0 after every reset;
+* a slow memory in a case with an abort, because the testbench expects
+  every descriptor of the epoch to be accepted before the abort and every
+  record of the epoch before ABORT_DONE. Such a case keeps every channel gap
+  at 30% or less with runs of one cycle, and draws the memory's other
+  knobs as usual.
 
 Two named cases in the ``ci`` group came out of the soak and are on the
 known-failing list: ``abort_last_beat`` (an abort written in the cycle a

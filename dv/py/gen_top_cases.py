@@ -2300,8 +2300,16 @@ def soak_case(name):
     errors_allowed = not aborts and rng.integers(0, 3) == 0
     knobs = soak_knobs(rng, epoch_count, aborts, errors_allowed)
 
-    # The memory's behaviour has a seed of its own, so that the draws below are as before
-    knobs.update(axi_subordinate_knobs(rng_of(name + "/axi")))
+    # The memory's behaviour has a seed of its own, so that the draws below are as before. A case
+    # with an abort keeps every channel of the memory fast, because the testbench expects every
+    # descriptor of the epoch to be accepted before the abort and every record of it before
+    # ABORT_DONE, and a slow memory breaks both.
+    memory = axi_subordinate_knobs(rng_of(name + "/axi"))
+    if aborts:
+        for channel in ("ar", "r", "aw", "w", "b"):
+            memory[f"axi_{channel}_gap"] = min(memory[f"axi_{channel}_gap"], 30)
+        memory["axi_gap_length"] = 1
+    knobs.update(memory)
     if epoch_count == 1 and errors_allowed and rng.integers(0, 4) == 0:
         knobs["read_error_index" if rng.integers(0, 2) else "write_error_record"] = 0  # placed below
     result = new_case(name, "soak", **knobs)
