@@ -814,8 +814,8 @@ this behaviour with these knobs:
      - the one beat of the read chosen by ``read_error_index`` that carries
        the error response, or every beat (-1)
 
-``read_error_index`` and ``write_error_record`` still choose the erroneous
-read and write. An error response on any beat of a descriptor read makes the
+``read_error_index`` and ``write_error_record`` choose the erroneous read
+and write. An error response on any beat of a descriptor read makes the
 whole read fail, so the model gives the job the same status-2 record
 whichever beat carries it.
 
@@ -916,11 +916,12 @@ run them:
 * a tag reused after an abort before the next reset, a rejected descriptor
   or an error response in an epoch that ends in an abort, and a ring index
   near the 16-bit wrap, because the rings restart at 0 after every reset;
-* a slow memory in a case with an abort, because the testbench expects
-  every descriptor of the epoch to be accepted before the abort and every
-  record of the epoch before ABORT_DONE. Such a case keeps every channel gap
-  at 30% or less with runs of one cycle, and draws the memory's other
-  knobs as usual.
+* a memory with other than its default timing and order in a case with an
+  abort, because the testbench expects every descriptor of the epoch to be
+  accepted before the abort and every record of the epoch before
+  ABORT_DONE. A slower memory or a later AW handshake can break either,
+  although the interface allows both. Such a case draws only
+  ``axi_decerr`` and ``axi_read_error_beat``.
 
 Two named cases in the ``ci`` group came out of the soak and are on the
 known-failing list: ``abort_last_beat`` (an abort written in the cycle a

@@ -2301,14 +2301,12 @@ def soak_case(name):
     knobs = soak_knobs(rng, epoch_count, aborts, errors_allowed)
 
     # The memory's behaviour has a seed of its own, so that the draws below are as before. A case
-    # with an abort keeps every channel of the memory fast, because the testbench expects every
-    # descriptor of the epoch to be accepted before the abort and every record of it before
-    # ABORT_DONE, and a slow memory breaks both.
+    # with an abort keeps the memory's default timing and order, because the testbench expects
+    # every descriptor of the epoch to be accepted before the abort and every record of it before
+    # ABORT_DONE, and a slower memory or a later AW handshake breaks either.
     memory = axi_subordinate_knobs(rng_of(name + "/axi"))
     if aborts:
-        for channel in ("ar", "r", "aw", "w", "b"):
-            memory[f"axi_{channel}_gap"] = min(memory[f"axi_{channel}_gap"], 30)
-        memory["axi_gap_length"] = 1
+        memory = {key: memory[key] for key in ("axi_decerr", "axi_read_error_beat")}
     knobs.update(memory)
     if epoch_count == 1 and errors_allowed and rng.integers(0, 4) == 0:
         knobs["read_error_index" if rng.integers(0, 2) else "write_error_record"] = 0  # placed below
