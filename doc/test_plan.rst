@@ -852,6 +852,106 @@ in every other case.
      - t saturates in at least 10 REs and the downlink record counts at
        least one output saturation, both from the model, or the case fails
 
+AXI4 memory model
+-----------------
+
+The top-level testbench's memory (``ldg_axi_mem``) answers the manager port
+the way interconnects and memory controllers do. By default it raises
+ARREADY, AWREADY and WREADY and offers R beats in 70% of cycles, and sends
+B after a random latency of up to ``axi_latency`` cycles. A case changes
+this behaviour with these knobs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - knob
+     - default
+     - effect
+   * - ``axi_aw_rule``
+     - 0
+     - AWREADY is independent of W (0), raised only once the burst's
+       WVALID has been seen (1), raised only after its WLAST beat was taken
+       (2), or one of these drawn per burst (3)
+   * - ``axi_w_ahead``
+     - 0
+     - W beats may be taken before the burst's AW handshake. Rule 2 takes
+       them ahead in any case
+   * - ``axi_ar_gap``, ``axi_r_gap``, ``axi_aw_gap``, ``axi_w_gap``,
+       ``axi_b_gap``
+     - 30, 30, 30, 30, 0
+     - percentage of cycles in which ARREADY, RVALID, AWREADY, WREADY or
+       BVALID is withheld
+   * - ``axi_gap_length``
+     - 1
+     - a withheld channel stays withheld for 1 to this many cycles
+   * - ``axi_decerr``
+     - 0
+     - error responses are DECERR instead of SLVERR, on reads and writes
+   * - ``axi_read_error_beat``
+     - -1
+     - the one beat of the read chosen by ``read_error_index`` that carries
+       the error response, or every beat (-1)
+
+``read_error_index`` and ``write_error_record`` choose the erroneous read
+and write. An error response on any beat of a descriptor read makes the
+whole read fail, so the model gives the job the same status-2 record
+whichever beat carries it.
+
+The memory also checks the manager and fails the case on any finding:
+
+* ARVALID, AWVALID and WVALID stay high with an unchanged payload until
+  their handshake;
+* a read is an INCR burst of eight 8-byte beats with ARID 0 and ARCACHE
+  0b0011 on a 64-byte boundary, a write an INCR burst of sixteen 8-byte
+  beats with AWID 0 on a 128-byte boundary, and neither crosses a 4 KB
+  boundary;
+* WLAST is set on the last beat of the burst and on no other, and every
+  strobe is set;
+* the first W beat is offered in the cycle AWVALID rises, and WVALID is
+  never high before the burst's AWVALID;
+* at most one read and one write burst are outstanding, and no W beat is
+  taken without a burst to belong to.
+
+The interface specification asks nothing of BREADY and RREADY outside
+reset, where the testbench's port assertions check them, so the memory does
+not check them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - case
+     - memory
+     - checked beyond the model
+   * - ``axi_aw_after_wvalid``
+     - rule 1, with five short jobs of MMSE, box and downlink mode
+     - none
+   * - ``axi_aw_after_wlast``
+     - rule 2, the same jobs
+     - all five addresses taken after WLAST, all 80 beats ahead
+   * - ``axi_w_ahead``
+     - W ahead, AWREADY withheld in 80% of cycles in runs of up to 8
+     - at least one beat taken ahead
+   * - ``axi_slow_channels``
+     - every channel withheld in 80% of cycles in runs of up to 16, and a
+       latency of up to 40 cycles
+     - none
+   * - ``axi_random_subordinate_a``
+     - random knobs. An uplink and a downlink job aborted two cycles after
+       the first record's AW handshake, then jobs on their bundles
+     - the abort's records and timing, as in every abort case
+   * - ``axi_random_subordinate_b``
+     - random knobs. Six random jobs of every mode and an error response on
+       the read of descriptor 2
+     - ERROR, ERROR_INFO and HALTED, then RESTART
+   * - ``axi_read_decerr_beat``
+     - DECERR on beat 3 of the read of descriptor 1, OKAY on the others
+     - status-2 record with ``ERR_AXI_READ``, ERROR and HALTED
+   * - ``axi_write_decerr``
+     - DECERR on the write response of the second record
+     - ERROR with ``ERR_AXI_WRITE``, HALTED, and the record counted
+
 Random soak
 -----------
 
@@ -891,7 +991,10 @@ These are drawn as knobs:
   indices start one to three entries short of its end after every reset,
   so the ring index wraps to 0;
 * a completion consumer held back, polled interrupts with any ring size, a
-  random bit order, rejected descriptors and AXI4 error responses.
+  random bit order, rejected descriptors and AXI4 error responses;
+* the memory's behaviour (``axi_subordinate_knobs``), from a seed of its own
+  taken from the case name, so that the other draws of a soak case do not
+  depend on it.
 
 In a polled case a poll whose 64-cycle tick is taken by a descriptor post
 is made as soon as the post ends, so a descriptor that waits for ring room
@@ -912,6 +1015,11 @@ run them:
 * a completion ring index near the 16-bit wrap, because CPL_PROD is read
   only and restarts at 0 after every reset, so only a run of 65,534
   records would reach it.
+* a memory with other than its default timing and order in a case with an
+  abort, because the testbench expects every descriptor of the epoch to be
+  accepted before the abort. A slower memory or a later AW handshake can
+  break that, although the interface allows it. Such a case draws only
+  ``axi_decerr`` and ``axi_read_error_beat``.
 
 Two named cases in the ``ci`` group came out of the soak:
 ``abort_last_beat`` and ``abort_after_last_beat`` (Records around
