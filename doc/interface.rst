@@ -469,7 +469,12 @@ Errors
        IRQ_STATUS.ERROR together with JOB_DONE, and the ring halts
        (STATUS.HALTED). The job's tag is marked cancelled, so input beats
        of that job are dropped silently. Software fixes the descriptor or
-       moves DESC_CONS past it and writes CTRL.RESTART
+       moves DESC_CONS past it and writes CTRL.RESTART. No descriptor is
+       read from the rejection until that record is written. A RESTART
+       written in that time (for an earlier record's write error, say)
+       clears the halt at once, and fetching resumes at DESC_CONS after the
+       record. If DESC_CONS still points at the rejected descriptor, it is
+       read and rejected again and gets a second record
    * - AXI4 error response on a descriptor read
      - as a malformed descriptor, with status 2 and code ``ERR_AXI_READ``
    * - AXI4 error response on a record write

@@ -107,13 +107,23 @@ reports, so a run under `taskset` uses only the cores it is given.
 | `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs, never part of the design) to a copy of the design and runs the unit test that must catch it, first the part of it that fails first (`dv/mutants/README.md`) |
 | `make coverage` | merges the tests' coverage files and fails below 90% of the lines or branches of `rtl/`, or when a cover point of `doc/test_plan.rst` is never hit. Exclusions and their reasons are in `dv/cover/exclusions.tsv` |
 
+The top-level testbench checks every output beat and completion record
+against the bit-exact model. Its AXI4 memory (`dv/top/ldg_axi_mem.sv`)
+behaves like an interconnect or memory controller: per case it can hold
+AWREADY until WVALID or WLAST, take write data ahead of its address,
+withhold any channel for long runs, and answer with SLVERR or DECERR on a
+record write or on one beat of a descriptor read. It also checks the block
+as an AXI4 manager (handshakes held, burst attributes, WLAST, 4 KB
+boundaries, one burst outstanding each way, the first W beat offered with
+AWVALID) and fails the case on any finding.
+
 CI leaves the long runs to these targets, which are run by hand:
 
 | target | what it does |
 | --- | --- |
 | `make perf` | throughput and latency at U = 8, K = 3, B = 64, with the channel preloaded and with three slots streamed back to back, over bundle sizes |
 | `make accuracy` | the top-level RTL on 10,080 REs per SNR point and 10,080 precoded vectors, BER from the LLR signs that left the design and the precoder error, every beat checked against the model |
-| `make soak` | random top-level cases of group `soak` (`SOAK_CASES`, 300 by default, from `soak_<SOAK_FIRST>`, `SOAK_JOBS` at a time), each drawing jobs of every mode and size, aborts, resets, input framing errors, stream gaps, backpressure, AXI4 latency and small rings from its name, every beat and record checked against the model |
+| `make soak` | random top-level cases of group `soak` (`SOAK_CASES`, 300 by default, from `soak_<SOAK_FIRST>`, `SOAK_JOBS` at a time), each drawing jobs of every mode and size, aborts, resets, input framing errors, stream gaps, backpressure, AXI4 latency, small rings and descriptor rings across their 16-bit wrap from its name, every beat and record checked against the model |
 | `make synth` | the full design through the stock flow's synthesis on ASAP7, timed before placement |
 | `make pnr` | place and route of the reduced-size units on ASAP7 |
 
@@ -589,8 +599,23 @@ their simulations.
   `ldg_aborted_slots` carry no assertions. The first four are pure
   arithmetic or delay lines checked bit for bit through the model, and the
   last exists for assertions of other units.
+- The planted fault m052 (the LLR formatter's pack keeps one 16-bit unit
+  past each layer's last) is not in the fault table. The demapper writes
+  zeros into every unit past a layer's modulation, so the extra unit ORs
+  zeros into the next layer and no test at the ports can kill it, but the
+  scoped proof cannot show this, because it compares the pack's keep
+  flags, which differ (`dv/mutants/README.md`).
+- The random soak does not reach the completion ring's 16-bit wrap
+  (CPL_PROD is read-only and starts at 0 after a reset), channel-stream
+  errors in cases that hold each job's received vectors for its channel,
+  foreign start beats, rejected descriptors or error responses in an
+  epoch that ends in an abort without a reset, or a tag reused after an
+  abort before a reset.
+- The soak's software writes RESTART on a record write error without
+  checking whether a rejected descriptor's record is still to come. The
+  interface then lets the block read that descriptor again and write a
+  second status-1 record for it (Errors, malformed descriptor), which the
+  soak testbench does not model, so `soak_928` fails.
 - The descriptor fetch and the record writer use the package's AXI4
   channel types directly, so `ldg_top` builds only with `axi_req_t` and
   `axi_rsp_t` types that have the package's field layout.
-- Only the job-engine testbench has a memory that holds AWREADY until it
-  sees WVALID. The top-level memory model raises AWREADY on its own.
