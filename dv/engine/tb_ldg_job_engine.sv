@@ -1647,6 +1647,47 @@ module tb_ldg_job_engine;
     expect_reg(REG_JOBS_DONE, 3, "JOBS_DONE");
   endtask
 
+  // RESTART while a rejected descriptor's record still waits, with DESC_CONS left on it (as for
+  // an earlier write error): after the record the descriptor is read and rejected again, gets
+  // a second record and halts the ring, and the descriptor behind it is not read
+  task automatic test_restart_repeats_rejection();
+    logic [31:0] status;
+    int unsigned rejected;
+    reset_block();
+    setup_rings(16, 16);
+    done_hold = 1'b1;
+    void'(post(random_desc(), ERR_NONE));
+    begin
+      desc_t desc;
+      desc = random_desc();
+      desc.iterations = 8'd0;
+      rejected = post(desc, ERR_ITERATIONS);
+    end
+    void'(post(random_desc(), ERR_NONE));
+    publish();
+    status = '0;
+    while (!status[STATUS_HALTED]) apb_read(REG_STATUS, status);
+    apb_write(REG_CTRL, 32'h5);
+    expect_reg(REG_STATUS, 32'h1, "RESTART before the rejected descriptor's record");
+
+    // The second rejection: one more record and one more cancel of the same tag
+    record_order_q.insert(2, rejected);
+    cancel_q.push_back(jobs[rejected].index[7:0]);
+    done_hold = 1'b0;
+    wait_records(3);
+    status = '0;
+    for (int poll = 0; poll < 200 && !status[STATUS_HALTED]; poll++) apb_read(REG_STATUS, status);
+    check(status[STATUS_HALTED], "ring not halted by the repeated rejection");
+    check(reads_seen == 3, $sformatf("%0d descriptor reads, expected 3", reads_seen));
+    expect_reg(REG_JOBS_DONE, 3, "JOBS_DONE after the repeated rejection");
+
+    // Software moves past it and the last job runs
+    apb_write(REG_DESC_CONS, 32'h2);
+    apb_write(REG_CTRL, 32'h5);
+    wait_records(4);
+    expect_reg(REG_JOBS_DONE, 4, "JOBS_DONE");
+  endtask
+
   // Completion ring full: with two entries only one record fits until software consumes it
   task automatic test_cpl_full();
     int unsigned reads_before;
@@ -2786,6 +2827,8 @@ module tb_ldg_job_engine;
     test_error_order();
     $display("engine: RESTART before a rejected descriptor's record");
     test_restart_before_error_record();
+    $display("engine: RESTART before a rejected descriptor's record, DESC_CONS left on it");
+    test_restart_repeats_rejection();
     $display("engine: completion ring full");
     test_cpl_full();
     $display("engine: AXI error responses");
