@@ -1618,11 +1618,10 @@ module tb_ldg_job_engine;
     expect_reg(REG_JOBS_DONE, 4, "JOBS_DONE with an error record");
   endtask
 
-  // RESTART while a rejected descriptor's record still waits behind a running job, with
-  // DESC_CONS moved past it: the next descriptor is read only after that record
-  task automatic test_restart_before_error_record();
+  // A job whose done is held, a rejected descriptor behind it and one more job, run until the
+  // ring halts on the rejection, whose record then waits for the first job's
+  task automatic halt_behind_held_job(output int unsigned rejected);
     logic [31:0] status;
-    int unsigned reads_before;
     reset_block();
     setup_rings(16, 16);
     done_hold = 1'b1;
@@ -1631,12 +1630,20 @@ module tb_ldg_job_engine;
       desc_t desc;
       desc = random_desc();
       desc.iterations = 8'd0;
-      void'(post(desc, ERR_ITERATIONS));
+      rejected = post(desc, ERR_ITERATIONS);
     end
     void'(post(random_desc(), ERR_NONE));
     publish();
     status = '0;
     while (!status[STATUS_HALTED]) apb_read(REG_STATUS, status);
+  endtask
+
+  // RESTART while a rejected descriptor's record still waits behind a running job, with
+  // DESC_CONS moved past it: the next descriptor is read only after that record
+  task automatic test_restart_before_error_record();
+    int unsigned rejected;
+    int unsigned reads_before;
+    halt_behind_held_job(rejected);
     reads_before = reads_seen;
     apb_write(REG_DESC_CONS, 32'h2);
     apb_write(REG_CTRL, 32'h5);
@@ -1653,20 +1660,7 @@ module tb_ldg_job_engine;
   task automatic test_restart_repeats_rejection();
     logic [31:0] status;
     int unsigned rejected;
-    reset_block();
-    setup_rings(16, 16);
-    done_hold = 1'b1;
-    void'(post(random_desc(), ERR_NONE));
-    begin
-      desc_t desc;
-      desc = random_desc();
-      desc.iterations = 8'd0;
-      rejected = post(desc, ERR_ITERATIONS);
-    end
-    void'(post(random_desc(), ERR_NONE));
-    publish();
-    status = '0;
-    while (!status[STATUS_HALTED]) apb_read(REG_STATUS, status);
+    halt_behind_held_job(rejected);
     apb_write(REG_CTRL, 32'h5);
     expect_reg(REG_STATUS, 32'h1, "RESTART before the rejected descriptor's record");
 
