@@ -136,10 +136,10 @@ CI leaves the long runs to these targets, which are run by hand:
 | worst latency, last input beat to last LLR beat, preloaded / three slots shared / disjoint | <= 640 cycles | 543 / 553 / 553 cycles | `make perf` |
 | uncoded BER gap to float64 coordinate descent at 10^-2, 64 x 8 Rayleigh, 16- and 64-QAM, MMSE and box, from the LLR signs that left the RTL | <= 0.2 dB | 0.00 dB in all four cases (10,080 REs per point) | `make accuracy` |
 | precoded vectors from the RTL against the float64 precoder, same iteration count | <= -40 dB per vector | -63.0 dB mean, -53.6 dB worst vector (10,080 vectors) | `make accuracy` |
-| line and branch coverage of `rtl/` over the unit and top-level tests | >= 90% each | 97.0% lines, 98.4% branches, 48 of 48 cover points, commit ffaedf6 | `make coverage` |
+| line and branch coverage of `rtl/` over the unit and top-level tests | >= 90% each | 97.0% lines, 98.7% branches, 48 of 48 cover points, commit 3549f04 | `make coverage` |
 | ordering and channel ownership at two lanes and four contexts | proved | both proved by induction (depths 2 and 8) with abort inactive. With the abort free, bounded to depth 38 (ordering) and 16 (ownership), and the drain to depths 32 and 22 | `make formal` |
 | progress of an admitted RE at two lanes and four contexts | proved within a bound | four stage bounds proved by induction (depth 2): last pass within 16 x (passes - 1) cycles of the first, result FIFO head taken within 2 cycles, result written within 20 cycles of its emitting pass, the oldest written RE released within 7 cycles (one more than before the reorder buffer's request stage). The end-to-end bound is not proved (see Known issues) | `make formal` |
-| planted faults | 30, at most two waived | 29 killed, 1 proved equivalent (m018), none waived. Rows m001, m006, m012, m013 and m034 left the table (their lines are gone or the mutant does not build) and m035 to m038 were drawn in their place | `make mutants` |
+| planted faults | 30, at most two waived | 42 killed, 4 proved equivalent (m018, m053, m054, m055), none waived, commit 3549f04. Rows m001, m006, m012, m013 and m034 left the table (their lines are gone or the mutant does not build) and m035 to m038 were drawn in their place. Rows m039 to m055 were planted by hand on behaviours no drawn row reached, and m052 was left out (Known issues) | `make mutants` |
 | `make ci` wall time on a clean clone on two cores (`taskset -c 0,1`, job counts from `nproc`) | <= 60 min | 66 min through `.ci/run`, all six targets passed: `formal`, `lint` and `elab` 28 min, `test` 22 min, `mutants` and `coverage` 16 min. The other six cores ran a synthesis and a gate-level synthesis (load average 5 to 7 on eight cores) | `make ci` |
 | full design at the default configuration, worst setup slack before placement, slow corner | >= 0 ps at 3.0 ns | top level +910.6 ps (dispatcher), lane alone +1,277.6 ps, commit 604ebac | `make synth` |
 | the same, worst hold slack, fast corner, register-to-macro write data counted apart | >= 0 ps | top level: no failing endpoint outside the counted class, lane alone +20.0 ps. Counted apart: -2.3 ps at worst, 7,243 pins at the top level and 4,096 in the lane, commit 604ebac | `make synth` |
@@ -389,12 +389,12 @@ the record writer's change to offer its first data beat with the address
 and the job engine's corrected abort assertion, so the case has not run on
 a netlist of the current RTL.
 
-On commit ffaedf6 `.ci/run` passed on a clean clone on eight cores in
-about 17 minutes (`formal` 490 s, `lint` 289 s, `elab` 289 s, `test` 418 s
-with 137 top-level cases of group `ci` and 11 of the gates build, `mutants`
-202 s with 29 killed and 1 equivalent, coverage 97.0% of lines, 98.4% of
-branches and 48 of 48 cover points), beside a layout and a gate-level
-Verilator build. Before the register stages `make ci` took 24, 27 and 23 minutes in three
+On commit 3549f04 `.ci/run` passed on a clean clone restricted to six
+cores in about 13 minutes (`formal` 280 s, `lint` 173 s, `elab` 188 s,
+`test` 304 s with 149 top-level cases of group `ci` and 11 of the gates
+build, `mutants` 159 s with 42 killed and 4 equivalent, coverage 97.0% of
+lines, 98.7% of branches and 48 of 48 cover points), beside a layout on
+the other two cores. Before the register stages `make ci` took 24, 27 and 23 minutes in three
 runs on an 8-core machine. On the tree before the register copies
 `.ci/run` passed on a clean clone restricted to two cores in 66 minutes
 (`formal` 1,660 s, of which `order:progress` took 918 s and `order:drain`
