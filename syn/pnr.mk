@@ -56,14 +56,18 @@ pnr_flow = MAKEFLAGS= TMPDIR=/tmp NUM_CORES=$(PNR_CORES) $(MAKE) --no-print-dire
   PNR_REST_PARTS='$(addprefix ldg_lane_,$(PNR_LANE_BLOCKS))'
 
 # The platform's power grid with its M1-M2 rail vias one per 0.54 um instead of one per track,
-# written into the run's folder (syn/pnr/config.mk says which blocks take it)
+# written into the run's folder (syn/pnr/config.mk says which blocks take it). The flow redoes
+# the power grid and every later step when the file is newer, so an unchanged file is kept.
 PNR_PDN_STOCK = $(FLOW_HOME)/platforms/asap7/openRoad/pdn/grid_strategy-M1-M2-M5-M6.tcl
+pnr_pdn_file = $(call pnr_work,$(1))/pdn_sparse_rail_vias.tcl
 define pnr_pdn
 	@mkdir -p $(call pnr_work,$(1))
 	@sed 's/^add_pdn_connect -grid {top} -layers {M1 M2}$$/& -cut_pitch 0.54/' $(PNR_PDN_STOCK) \
-	  > $(call pnr_work,$(1))/pdn_sparse_rail_vias.tcl
-	@grep -q 'layers {M1 M2} -cut_pitch 0.54' $(call pnr_work,$(1))/pdn_sparse_rail_vias.tcl || \
+	  > $(call pnr_pdn_file,$(1)).new
+	@grep -q 'layers {M1 M2} -cut_pitch 0.54' $(call pnr_pdn_file,$(1)).new || \
 	  { echo "the M1-M2 connection of $(PNR_PDN_STOCK) was not found"; exit 1; }
+	@cmp -s $(call pnr_pdn_file,$(1)).new $(call pnr_pdn_file,$(1)) && rm $(call pnr_pdn_file,$(1)).new || \
+	  mv $(call pnr_pdn_file,$(1)).new $(call pnr_pdn_file,$(1))
 endef
 
 # Flow to the final report, then the pass check on its reports
