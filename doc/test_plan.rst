@@ -992,9 +992,25 @@ These are drawn as knobs:
   so the ring index wraps to 0;
 * a completion consumer held back, polled interrupts with any ring size, a
   random bit order, rejected descriptors and AXI4 error responses;
-* the memory's behaviour (``axi_subordinate_knobs``), from a seed of its own
-  taken from the case name, so that the other draws of a soak case do not
-  depend on it.
+* the memory's behaviour (``axi_subordinate_knobs``), in cases with and
+  without aborts, from a seed of its own taken from the case name, so that
+  the other draws of a soak case do not depend on it.
+
+A slow memory, or two job slots that are both taken, can leave a descriptor
+of the epoch unread when the abort is written, or its read still open. That
+read is discarded and DESC_CONS stays on the descriptor (interface
+specification, Abort), so the job is neither aborted nor lost. The testbench
+counts the descriptor reads whose last beat came before the abort's edge,
+and every later job of the epoch must get no record before ABORT_DONE.
+DESC_CONS read after ABORT_DONE must point at the first of these jobs (or
+past it, if the fetch made again has already been accepted), and the
+discarded read is expected once more in the fetch order. These jobs are then
+put at the front of the next epoch together with their input beats, which
+still wait at the sources, and run and are checked like every other job. A
+read whose last beat comes at the abort's edge itself is not ordered against
+the abort by the interface, so either outcome is taken, and the job's record
+before ABORT_DONE shows which one happened. When the epoch ends in a reset
+instead, these jobs are dropped with the rest of it.
 
 In a polled case a poll whose 64-cycle tick is taken by a descriptor post
 is made as soon as the post ends, so a descriptor that waits for ring room
@@ -1015,11 +1031,6 @@ run them:
 * a completion ring index near the 16-bit wrap, because CPL_PROD is read
   only and restarts at 0 after every reset, so only a run of 65,534
   records would reach it.
-* a memory with other than its default timing and order in a case with an
-  abort, because the testbench expects every descriptor of the epoch to be
-  accepted before the abort. A slower memory or a later AW handshake can
-  break that, although the interface allows it. Such a case draws only
-  ``axi_decerr`` and ``axi_read_error_beat``.
 
 Two named cases in the ``ci`` group came out of the soak:
 ``abort_last_beat`` and ``abort_after_last_beat`` (Records around

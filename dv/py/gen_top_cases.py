@@ -2217,8 +2217,8 @@ def soak_damage(rng, epoch, stream, start, end, later_reader, strays):
 
 
 def soak_trigger(rng, jobs, knobs):
-    """Port event for an abort of an epoch of one or two jobs. Every event comes after the last
-    job's descriptor is accepted, so no descriptor of the epoch is fetched after the abort."""
+    """Port event for an abort of an epoch of one or two jobs. A job whose descriptor is still
+    unread at the abort runs in the next epoch."""
     length = sum(soak_cycles(job, knobs) for job in jobs)
     last = jobs[-1]
     event = soak_pick(rng, ["cycle", "job_out", "in", "record", "idle"], [4, 3, 3, 1, 1])
@@ -2304,14 +2304,8 @@ def soak_case(name):
     errors_allowed = not aborts and rng.integers(0, 3) == 0
     knobs = soak_knobs(rng, epoch_count, aborts, errors_allowed)
 
-    # The memory's behaviour has a seed of its own, so that the draws below are as before. A case
-    # with an abort keeps the memory's default timing and order, because the testbench expects
-    # every descriptor of the epoch to be accepted before the abort and every record of it before
-    # ABORT_DONE, and a slower memory or a later AW handshake breaks either.
-    memory = axi_subordinate_knobs(rng_of(name + "/axi"))
-    if aborts:
-        memory = {key: memory[key] for key in ("axi_decerr", "axi_read_error_beat")}
-    knobs.update(memory)
+    # The memory's behaviour has a seed of its own, so that the draws below are as before
+    knobs.update(axi_subordinate_knobs(rng_of(name + "/axi")))
     if epoch_count == 1 and errors_allowed and rng.integers(0, 4) == 0:
         knobs["read_error_index" if rng.integers(0, 2) else "write_error_record"] = 0  # placed below
     result = new_case(name, "soak", **knobs)

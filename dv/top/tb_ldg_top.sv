@@ -40,6 +40,8 @@ module tb_ldg_top;
     // Last beats of the previous epoch's streams that are still waiting at the ports when this
     // epoch starts, such as a first beat held over an abort and the beats behind it
     int carry[NUM_STREAMS] = '{0, 0, 0};
+    // The carried beats, taken from the end of the previous epoch's model once its abort is done
+    in_beat_t waiting[NUM_STREAMS][$];
     // Cycles from the epoch's start for which the LLR sink is held
     int llr_hold = 0;
     epoch_data previous;
@@ -478,6 +480,14 @@ module tb_ldg_top;
   bit pending_error_rejected[$];
   bit cancelled_carry[256];
 
+  // Descriptor reads by the cycle of their last beat since reset, and the first read of the
+  // running epoch. Jobs of the epoch from first_deferred on had their descriptor read discarded
+  // or not made by the abort, so they run in the next epoch.
+  longint read_done[$];
+  int read_base = 0;
+  int first_deferred = 1 << 30;
+  int deferred_posted = 0;
+
   // Abort of the running epoch, seen at the ports. abort_edge is the cycle of the edge that ends
   // the first ABORT write's access phase.
   longint abort_edge;
@@ -644,7 +654,7 @@ module tb_ldg_top;
 
   // A job is complete when its last output beat was accepted no later than the abort's edge
   function automatic bit stopped_by_abort(int j);
-    return abort_edge >= 0 && model.is_accepted(j) &&
+    return abort_edge >= 0 && model.is_accepted(j) && j < first_deferred &&
         !(final_out_cycle[j] >= 0 && final_out_cycle[j] <= abort_edge);
   endfunction
 
@@ -1172,7 +1182,10 @@ module tb_ldg_top;
             watched.at_args[0] == reads_in_epoch)
           trigger_cycle = cycle;
       end
-      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r_last) read_open = 1'b0;
+      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r_last) begin
+        read_open = 1'b0;
+        read_done.push_back(cycle);
+      end
       rx_stall_run = (rx.tvalid && !rx_tready) ? rx_stall_run + 1 : 0;
       if (rx_stall_run > longest_rx_stall) longest_rx_stall = rx_stall_run;
       if (watched != null && watched.at_event == "rx_stall" && trigger_cycle < 0 &&
@@ -1208,6 +1221,7 @@ module tb_ldg_top;
       end
     end else begin
       read_open = 1'b0;
+      read_done.delete();
       write_open = 1'b0;
       ar_valid_before = 1'b0;
       rx_stall_run = 0;
@@ -1760,9 +1774,11 @@ module tb_ldg_top;
                            "read_error_index", -1));
     end
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      for (int n = epoch.carry[s]; n > 0; n--) begin
-        model.add_beat(s, epoch.previous.beats[s][epoch.previous.beats[s].size()-n]);
+      if (epoch.waiting[s].size() != epoch.carry[s]) begin
+        fail($sformatf("stream %0d: %0d beats carried, %0d known", s, epoch.carry[s],
+                       epoch.waiting[s].size()));
       end
+      foreach (epoch.waiting[s][n]) model.add_beat(s, epoch.waiting[s][n]);
       foreach (epoch.beats[s][n]) model.add_beat(s, epoch.beats[s][n]);
     end
     model.run();
@@ -1838,6 +1854,7 @@ module tb_ldg_top;
     records_in_epoch = 0;
     reads_in_epoch = 0;
     trigger_cycle = -1;
+    first_deferred = 1 << 30;
   endfunction
 
   // Expected outputs of an epoch, for the accuracy reports
@@ -1944,7 +1961,7 @@ module tb_ldg_top;
     epoch_live = 1'b1;
     hold_sources(knob("rx_after_job_chan", 0) != 0, 1'b0);
     push_beats(epoch);
-    posted = 0;
+    posted = deferred_posted + early_posted;
     if (now) begin
       while (posted < epoch.descs.size()) begin
         if (epoch.desc_index[posted] != desc_prod) $fatal(1, "descriptor index off the ring");
@@ -2026,6 +2043,75 @@ module tb_ldg_top;
     return 1'b0;
   endfunction
 
+  function automatic bit record_checked(int j);
+    for (int n = 0; n < rec_next; n++) if (model.record_job[n] == j) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Jobs whose descriptor read ended after the abort's edge, or was never made, are not aborted.
+  // They move to the front of the next epoch with their beats, which still wait at the sources.
+  // A read that ends at the edge itself may go either way, and the job's record tells which.
+  function automatic void defer_unread(epoch_data epoch, epoch_data next);
+    int accepted;
+    int at_edge;
+    int discarded;
+    int deferred;
+    int position;
+    int count;
+    discarded = 0;
+
+    // A rejected descriptor halts the ring, which this count does not follow
+    foreach (model.jobs[j]) if (!model.is_accepted(j)) return;
+    accepted = 0;
+    at_edge = 0;
+    for (int n = read_base; n < read_done.size(); n++) begin
+      if (read_done[n] < abort_edge) accepted++;
+      else if (read_done[n] == abort_edge) at_edge++;
+      else if (read_done[n] <= abort_done_cycle) discarded++;
+    end
+    if (accepted >= model.jobs.size()) return;
+    deferred = accepted;
+    if (at_edge > 0) begin
+      if (record_checked(deferred)) deferred++;
+      else discarded += at_edge;
+    end
+    if (deferred >= model.jobs.size()) return;
+    first_deferred = deferred;
+    $display("abort: %0d of %0d descriptors accepted, %0d read discarded, job %0d on in the next epoch",
+             deferred, model.jobs.size(), discarded, model.jobs[deferred].index);
+    for (int j = deferred; j < model.jobs.size(); j++) begin
+      if (record_checked(j)) begin
+        fail($sformatf("record of job %0d, whose descriptor read ended after the abort",
+                       model.jobs[j].index));
+      end
+    end
+    if (discarded > 1) fail($sformatf("%0d descriptor reads ended during the abort", discarded));
+
+    // Discarded read made again, descriptors already in the ring
+    if (discarded > 0) begin
+      position = posted_slots.size() - early_posted - (posted - deferred);
+      if (position >= 0 && position < posted_slots.size())
+        posted_slots.insert(position, posted_slots[position]);
+    end
+    if (next == null || next.kind != "abort") return;
+    deferred_posted = posted > deferred ? posted - deferred : 0;
+    for (int n = epoch.descs.size() - 1; n >= deferred; n--) begin
+      next.descs.push_front(epoch.descs[n]);
+      next.desc_index.push_front(epoch.desc_index[n]);
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      position = model.beats[s].size();
+      foreach (model.uses[s][p]) begin
+        if (model.uses[s][p].job >= deferred) begin
+          position = p;
+          break;
+        end
+      end
+      count = model.beats[s].size() - position;
+      if (count > next.carry[s]) next.carry[s] = count;
+    end
+  endfunction
+
   // Register checks once irq_o shows ABORT_DONE, and the start of the next epoch
   task automatic finish_abort(int e, epoch_data next);
     logic [31:0] status;
@@ -2035,8 +2121,19 @@ module tb_ldg_top;
     bit now;
     int job;
     int written_at_done;
+    int refetched;
+    int consumer_expected;
     logic [31:0] count;
     abort_done_cycle = cycle;
+    defer_unread(epochs[e], next);
+    if (next != null && next.kind == "abort") begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        next.waiting[s].delete();
+        for (int n = model.beats[s].size() - next.carry[s]; n < model.beats[s].size(); n++) begin
+          next.waiting[s].push_back(model.beats[s][n]);
+        end
+      end
+    end
     written_at_done = records_written;
     took = abort_done_cycle - abort_edge;
     $display(
@@ -2065,6 +2162,7 @@ module tb_ldg_top;
     // job's record and every rejected descriptor's record comes before ABORT_DONE.
     for (int n = rec_next; n < model.records.size(); n++) begin
       job = model.record_job[n];
+      if (job >= first_deferred) continue;
       if (model.records[n].status != STATUS_OK || stopped_by_abort(job)) begin
         fail($sformatf(
              "ABORT_DONE before the record of job %0d (%s)",
@@ -2096,6 +2194,8 @@ module tb_ldg_top;
     end
     for (int tag = 0; tag < 256; tag++) cancelled_carry[tag] = model.cancelled[tag];
     foreach (model.jobs[j]) if (stopped_by_abort(j)) cancelled_carry[model.jobs[j].job.tag] = 1'b1;
+    read_base = 0;
+    while (read_base < read_done.size() && read_done[read_base] <= abort_done_cycle) read_base++;
 
     // Registers, and with the case's knob the next jobs in the first cycle after ABORT_DONE
     now = knob("abort_first_cycle", 0) != 0 && next != null && next.kind == "abort";
@@ -2133,18 +2233,24 @@ module tb_ldg_top;
       end
       // A fetch that met the abort was discarded and is made again. With an error record
       // written, the ring stays halted on the rejected descriptor until software restarts it.
+      // The refetch may already have been accepted by the time of the read.
       reg_read(REG_DESC_CONS, consumer);
+      consumer_expected = first_deferred < model.jobs.size() ?
+          epochs[e].desc_index[first_deferred] : (desc_prod - early_posted + desc_size) % desc_size;
+      refetched = read_done.size() - read_base;
       if (pending_error_code.size() > 0) begin
         if (!status[STATUS_HALTED]) fail("STATUS.HALTED cleared by the abort");
-      end else if (int'(consumer[15:0]) != (desc_prod - early_posted + desc_size) % desc_size) begin
+      end else if (!written_between(32'(consumer[15:0]), consumer_expected,
+                                    consumer_expected + refetched, desc_size)) begin
         fail($sformatf(
-             "DESC_CONS %0d after the abort, %0d posted and %0d fetch discarded",
+             "DESC_CONS %0d after the abort, expected %0d with %0d fetches since",
              consumer[15:0],
-             desc_prod,
-             early_posted
+             consumer_expected,
+             refetched
              ));
       end
-      if (early_posted != 0) posted_slots.push_back(posted_slots[posted_slots.size()-1]);
+      if (early_posted != 0 && first_deferred >= model.jobs.size())
+        posted_slots.push_back(posted_slots[posted_slots.size()-1]);
     end
     reg_write(REG_IRQ_STATUS, 1 << IRQ_ABORT_DONE);
     reg_write(REG_IRQ_ENABLE, knob("irq_poll", 0) != 0 ? 32'h0 : 32'h7);
@@ -2198,6 +2304,8 @@ module tb_ldg_top;
 
     if (after_reset) begin
       assert_reset();
+      read_base = 0;
+      deferred_posted = 0;
       for (int tag = 0; tag < 256; tag++) cancelled_carry[tag] = 1'b0;
     end
     if (!started) begin
@@ -2223,9 +2331,10 @@ module tb_ldg_top;
     end else if (started) begin
       pushed_early = 1'b1;
     end else begin
-      posted = early_posted;
+      posted = deferred_posted + early_posted;
     end
     early_posted = 0;
+    deferred_posted = 0;
     aborting = 1'b0;
     abort_done = 1'b0;
     epoch_live = 1'b1;
