@@ -318,14 +318,23 @@ The engine testbench also checks every job load against the last read
 burst: no job may be loaded from a read during which ENABLE was cleared,
 ABORT was written or a write error response halted the ring.
 
-No directed top-level case covers either cut. The top-level testbench
-never clears ENABLE, and its write-error case fetches the next descriptor
-only after the failed record write. The soak reaches the fetch rule when a
-record write with an error response halts the ring while the next
-descriptor is read. That read is discarded and made again after RESTART,
-and the testbench accepts one repeat of the read before it for each such
-response. The model is not changed, because a discarded and refetched
-descriptor gives the same job and record.
+No directed top-level case clears ENABLE or halts the ring during a fetch.
+The top-level testbench never clears ENABLE, and its write-error case
+fetches the next descriptor only after the failed record write. The soak
+reaches the fetch rule when a record write with an error response halts the
+ring while the next descriptor is read. That read is discarded and made
+again after RESTART, and the testbench accepts one repeat of the read
+before it for each such response. The model is not changed, because a
+discarded and refetched descriptor gives the same job and record.
+
+Two top-level cases cut a read by an abort instead. In ``abort_desc_fetch``
+the read is that of the next epoch's first descriptor, posted early. In
+``abort_own_desc_fetch`` ABORT is written one cycle after the read of the
+epoch's second descriptor is accepted, with a memory latency of eight
+cycles. Job 0 gets its status-3 record, while job 1 gets no record before
+ABORT_DONE, is read again and runs in full ahead of the next epoch's job.
+DESC_CONS after ABORT_DONE and the repeated read are checked, and the case
+fails if every descriptor of the epoch was accepted before the abort.
 
 Abort beside a full completion ring
 -----------------------------------

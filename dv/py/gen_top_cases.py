@@ -1487,6 +1487,22 @@ def abort_desc_fetch(name):
 
 
 @case()
+def abort_own_desc_fetch(name):
+    """Abort one cycle after the read of the epoch's second descriptor is accepted. The read is
+    discarded, so job 1 is not aborted: it is read again after ABORT_DONE and runs in full ahead
+    of the next epoch's job."""
+    result = new_case(name, "ci", axi_latency=8, expect_deferred=1)
+    rng = rng_of(name)
+    before = Epoch()
+    before.add(uplink(rng, 0, layers=4, iterations=3, bundle_size=3, bundle_count=2, symbols=3), rng)
+    before.add(uplink(rng, 1, layers=3, iterations=2, bundle_size=2, bundle_count=2, symbols=2, first_bundle=8), rng)
+    after = Epoch(kind="abort", at=("desc", 2, 0, 0, 1))
+    reuse_jobs(rng, after, before.jobs[:1], 2)
+    result.epochs += [before, after]
+    return result
+
+
+@case()
 def abort_halted(name):
     """Abort while a rejected descriptor's record waits behind the running job: the error record
     follows the aborted job's record and the ring stays halted"""

@@ -2126,6 +2126,8 @@ module tb_ldg_top;
     logic [31:0] count;
     abort_done_cycle = cycle;
     defer_unread(epochs[e], next);
+    if (knob("expect_deferred", 0) != 0 && first_deferred >= model.jobs.size())
+      fail("every descriptor of the epoch was accepted before the abort, the case needs one read discarded");
     if (next != null && next.kind == "abort") begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
         next.waiting[s].delete();
@@ -2505,6 +2507,12 @@ module tb_ldg_top;
     int repeats;
     int needed;
     repeat (300) @(negedge clk_i);
+
+    // A slow memory can hold the last record's write response past the drain, and JOBS_DONE and
+    // CPL_PROD count a record only from its response
+    for (int n = 0; n < knob("watchdog", 20000) && (write_open || read_open); n++) @(negedge clk_i);
+    if (write_open || read_open) fail("AXI4 burst still open at the end");
+    repeat (8) @(negedge clk_i);
     if (knob("irq_poll", 0) != 0) service_irq(1'b1);
     while (irq) begin
       service_irq(1'b0);
