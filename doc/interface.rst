@@ -557,7 +557,10 @@ The abort runs in this order:
    fetching stops. A descriptor read that is in progress completes with
    all its beats and is then discarded unchecked, and DESC_CONS does not
    advance, so the same descriptor is fetched again after the abort if
-   ENABLE is set. A record write in progress completes and is counted.
+   ENABLE is set. The block checks a descriptor in the three cycles after
+   its last read beat, and the read is in progress until then, so a read
+   whose last beat is taken in the cycle of the ABORT write or in one of
+   the three cycles before it is discarded too. A record write in progress completes and is counted.
 2. The ingress stops taking input for the aborted jobs. Their tags are
    cancelled, a half-assembled vector, symbol beat or column of theirs is
    discarded, and every later beat with an aborted job's tag is accepted

@@ -484,6 +484,7 @@ module tb_ldg_top;
   // running epoch. Jobs of the epoch from first_deferred on had their descriptor read discarded
   // or not made by the abort, so they run in the next epoch.
   longint read_done[$];
+  localparam longint DescCheckCycles = 3;
   int read_base = 0;
   int first_deferred = 1 << 30;
   int deferred_posted = 0;
@@ -2048,12 +2049,12 @@ module tb_ldg_top;
     return 1'b0;
   endfunction
 
-  // Jobs whose descriptor read ended after the abort's edge, or was never made, are not aborted.
-  // They move to the front of the next epoch with their beats, which still wait at the sources.
-  // A read that ends at the edge itself may go either way, and the job's record tells which.
+  // Jobs whose descriptor read was never made, or ended with its last beat in the abort write's
+  // cycle or in the three cycles before it (the descriptor is checked in those three cycles), are
+  // not aborted. They move to the front of the next epoch with their beats, which still wait at
+  // the sources.
   function automatic void defer_unread(epoch_data epoch, epoch_data next);
     int accepted;
-    int at_edge;
     int discarded;
     int deferred;
     int position;
@@ -2063,19 +2064,12 @@ module tb_ldg_top;
     // A rejected descriptor halts the ring, which this count does not follow
     foreach (model.jobs[j]) if (!model.is_accepted(j)) return;
     accepted = 0;
-    at_edge = 0;
     for (int n = read_base; n < read_done.size(); n++) begin
-      if (read_done[n] < abort_edge) accepted++;
-      else if (read_done[n] == abort_edge) at_edge++;
+      if (read_done[n] < abort_edge - DescCheckCycles) accepted++;
       else if (read_done[n] <= abort_done_cycle) discarded++;
     end
     if (accepted >= model.jobs.size()) return;
     deferred = accepted;
-    if (at_edge > 0) begin
-      if (record_checked(deferred)) deferred++;
-      else discarded += at_edge;
-    end
-    if (deferred >= model.jobs.size()) return;
     first_deferred = deferred;
     $display("abort: %0d of %0d descriptors accepted, %0d read discarded, job %0d on in the next epoch",
              deferred, model.jobs.size(), discarded, model.jobs[deferred].index);
