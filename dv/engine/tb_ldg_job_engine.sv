@@ -1620,7 +1620,7 @@ module tb_ldg_job_engine;
 
   // A job whose done is held, a rejected descriptor behind it and one more job, run until the
   // ring halts on the rejection, whose record then waits for the first job's
-  task automatic halt_behind_held_job(output int unsigned rejected);
+  task automatic halt_behind_held_job();
     logic [31:0] status;
     reset_block();
     setup_rings(16, 16);
@@ -1630,7 +1630,7 @@ module tb_ldg_job_engine;
       desc_t desc;
       desc = random_desc();
       desc.iterations = 8'd0;
-      rejected = post(desc, ERR_ITERATIONS);
+      void'(post(desc, ERR_ITERATIONS));
     end
     void'(post(random_desc(), ERR_NONE));
     publish();
@@ -1641,9 +1641,8 @@ module tb_ldg_job_engine;
   // RESTART while a rejected descriptor's record still waits behind a running job, with
   // DESC_CONS moved past it: the next descriptor is read only after that record
   task automatic test_restart_before_error_record();
-    int unsigned rejected;
     int unsigned reads_before;
-    halt_behind_held_job(rejected);
+    halt_behind_held_job();
     reads_before = reads_seen;
     apb_write(REG_DESC_CONS, 32'h2);
     apb_write(REG_CTRL, 32'h5);
@@ -1660,7 +1659,8 @@ module tb_ldg_job_engine;
   task automatic test_restart_repeats_rejection();
     logic [31:0] status;
     int unsigned rejected;
-    halt_behind_held_job(rejected);
+    halt_behind_held_job();
+    rejected = jobs.size() - 2;
     apb_write(REG_CTRL, 32'h5);
     expect_reg(REG_STATUS, 32'h1, "RESTART before the rejected descriptor's record");
 
