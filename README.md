@@ -29,7 +29,8 @@ issues:
 - `make pnr` fails. Of the single-lane build the pass tags, the rx queue,
   the coordinate update, the inner product, the residual update, the
   post-path, the result path and the rest of the lane are routed clean at
-  4 antennas. The layer tables and the stores have not finished a run, and
+  4 antennas. The layer tables' layout misses by two DRC violations at
+  its clock port after two runs, the stores have not finished a run, and
   the channel buffer's detailed routing needs more than the machine's
   24 GB at 32 bundles (Known issues).
 
@@ -324,7 +325,7 @@ builds.
 | residual update (`ldg_lane_resid`) | 4 antennas | 34,292 | none | passes: 34,336 of 34,336 nets routed, 0 DRC violations, setup +600.6 ps (WC) and +1,568.1 ps (BC), hold +36.1 ps (WC) and +23.1 ps (BC), clock insertion 135 to 167 ps (WC), 63 minutes, 10.4 GB, routed on commit 83a257f (its RTL has not changed since) |
 | post-path (`ldg_lane_post`) | 4 antennas | 22,494 | none | passes: 21,877 of 21,877 nets routed, 0 DRC violations, setup +651.2 ps (WC) and +1,505.7 ps (BC), hold +42.3 ps (WC) and +19.2 ps (BC), clock insertion 124 to 160 ps (WC), 81 minutes, 8.3 GB, routed on commit 83a257f (its RTL has not changed since) |
 | result path (`ldg_lane_result`) | 4 antennas | 32,527 | none | passes: 36,734 of 36,734 nets routed, 0 DRC violations (7,060, 1,210 and then 0 after the router's passes), setup +1,215.5 ps (WC) and +1,625.1 ps (BC), hold +70.0 ps (WC) and +39.4 ps (BC), clock insertion 184 to 272 ps (WC), 2 hours 18 minutes with 3 threads (`PNR_CORES=3`), peak 23.8 GB in detailed routing, with the die sized for its 7,434 ports (10%, density 0.30), routed on commit 5844d21 (its RTL has not changed since). Its netlist leaves reset from X with every control output known |
-| fill row and layer tables (`ldg_lane_tables`) | 4 antennas | 38,294 | none | run ended by the kernel for memory at the start of the third detailed-routing pass, on commit 0d9fd38 (its RTL has not changed since). The router's passes left 24,563 and then 7,602 violations, and the run held 16.5 GB with 3 threads (`PNR_CORES=3`) after 2 hours 37 minutes in all, beside the channel buffer's routing. 9,932 ports, with pins on M4 to M7 one track apart, die 121.2 um square at 40%. Global routing needed 9 of its 30 extra passes. Its netlist leaves reset from X with every control output known |
+| fill row and layer tables (`ldg_lane_tables`) | 4 antennas | 38,294 | none | fails on 2 DRC violations: 48,969 of 48,969 nets routed, setup +1,460.0 ps (WC) and +1,670.8 ps (BC), hold +48.5 ps (WC) and +17.3 ps (BC), clock insertion 195 to 251 ps (WC). The two violations are M5 spacing between the clock port and two `job_i` pins beside it on the bottom edge. The router's 61 passes left 24,563, 7,602, 6,603, 580 and 96 violations, then fewer than 30, and 2 that its last 34 passes did not clear. Detailed routing 2 hours 42 minutes with 2 threads (`PNR_CORES=2`), peak 16.1 GB, nothing else heavy running, on commit 34dc0fb (its RTL has not changed since 0d9fd38). 9,932 ports, with pins on M4 to M7 one track apart, die 121.2 um square at 40%. A first run beside the channel buffer was ended by the kernel for memory at the start of its third pass (16.5 GB with 3 threads). Its netlist leaves reset from X with every control output known |
 | column, symbol and z stores (`ldg_lane_stores`) | 4 antennas | 37,721 | 12 fakeregfile_32x46 | not finished. A run on commit 81eba51 with one thread (`PNR_CORES=1`) was at 30% of its first detailed-routing pass (1,840 violations open) with 10.4 GB resident, 2 hours after its start, when these figures were written. 1,642 ports. It has no control output, so its netlist is not started from X |
 | rest of the lane (`ldg_lane` without its parts) | 4 antennas | 5,726 | none | passes: 12,291 of 12,291 nets routed, 0 DRC violations (1,952, 194, 124, 27 and then 4 after the router's first passes), setup +1,336.1 ps (WC) and +1,587.4 ps (BC), hold +30.3 ps (WC) and +20.1 ps (BC), clock insertion 134 to 165 ps (WC), 68 minutes with 2 threads (`PNR_CORES=2`), 4.1 GB, routed on commit 0d9fd38 (its RTL has not changed since). 3,839 ports, with pins on M4 to M7 one track apart. Its netlist leaves reset from X with every control output known. Before the layer tables and the stores were taken out it had 82,085 cells |
 
@@ -451,12 +452,25 @@ their simulations.
   ended it with nothing else heavy running. These two runs are the two
   attempts at the reduced sizes, so the channel buffer is listed here as
   not routed, its best figure the 16-antenna run's 20%. Its growth of
-  about 0.7 GB per percent is far above that of the routed lane parts, and
-  its cause (the 2,237,866 um of wire between macros spread over a 400 um
-  die, or the macros' pin access) was not found. The layer tables were
-  converging (24,563 and then 7,602 violations after two passes, 16.5 GB)
-  when the kernel ended that run as well, and the stores ran with one
-  thread beside them and had not finished. The clock insertion delay
+  about 0.7 GB per percent is far above that of the routed lane parts.
+  The cause, found since from the flow's scripts, the router's source and
+  the layer tables' run, is the power grid: the detailed router keeps a
+  copy of the fixed shapes around each routed tile until the tile's whole
+  group is done, and over half of those shapes are the cuts that join the
+  M1 and M2 rails at every track (1,474,424 of them in the layer tables),
+  so the memory follows the die's row area and hardly the thread count.
+  With one cut per 0.54 um the pass tags' first-pass growth fell by 37%
+  with the same result. The stores take that grid now (`syn/pnr.mk`
+  writes it from the platform's file). The channel buffer has not been
+  run with it.
+- The layer tables' layout ends with 2 DRC violations after its second
+  run (best figure: every net routed, timing met, table above). Both are
+  M5 spacing between the clock port, placed in the middle of the bottom
+  edge by `syn/pnr/io.tcl`, and the `job_i` pins that the pin placer put
+  on the neighbouring tracks, which the router's last 34 passes could not
+  clear. Leaving a free track on either side of the clock port would
+  likely remove them, but that has not been run. The tables are listed
+  here as not routed after their two runs. The clock insertion delay
   stays near a third of the period (820 to 1,156 ps at WC in the channel
   buffer before its clock port was moved): the register tree is delayed to
   match the macros spread around the die edge. Shorter tree settings are in
