@@ -629,9 +629,9 @@ their simulations.
   checking whether a rejected descriptor's record is still to come. The
   interface then lets the block read that descriptor again and write a
   second status-1 record for it (Errors, malformed descriptor), which the
-  soak testbench does not model. A soak case that draws this fails (one
-  did before the memory's draws were added, and the engine testbench
-  checks the behaviour).
+  soak testbench does not model, so `soak_928` fails (the engine
+  testbench checks the behaviour). The other 999 of `soak_000` to
+  `soak_999` pass on commit 26b4bee.
 - The descriptor fetch and the record writer use the package's AXI4
   channel types directly, so `ldg_top` builds only with `axi_req_t` and
   `axi_rsp_t` types that have the package's field layout.
