@@ -326,7 +326,7 @@ builds.
 | post-path (`ldg_lane_post`) | 4 antennas | 22,494 | none | passes: 21,877 of 21,877 nets routed, 0 DRC violations, setup +651.2 ps (WC) and +1,505.7 ps (BC), hold +42.3 ps (WC) and +19.2 ps (BC), clock insertion 124 to 160 ps (WC), 81 minutes, 8.3 GB, routed on commit 83a257f (its RTL has not changed since) |
 | result path (`ldg_lane_result`) | 4 antennas | 32,527 | none | passes: 36,734 of 36,734 nets routed, 0 DRC violations (7,060, 1,210 and then 0 after the router's passes), setup +1,215.5 ps (WC) and +1,625.1 ps (BC), hold +70.0 ps (WC) and +39.4 ps (BC), clock insertion 184 to 272 ps (WC), 2 hours 18 minutes with 3 threads (`PNR_CORES=3`), peak 23.8 GB in detailed routing, with the die sized for its 7,434 ports (10%, density 0.30), routed on commit 5844d21 (its RTL has not changed since). Its netlist leaves reset from X with every control output known |
 | fill row and layer tables (`ldg_lane_tables`) | 4 antennas | 38,294 | none | fails on 2 DRC violations: 48,969 of 48,969 nets routed, setup +1,460.0 ps (WC) and +1,670.8 ps (BC), hold +48.5 ps (WC) and +17.3 ps (BC), clock insertion 195 to 251 ps (WC). The two violations are M5 spacing between the clock port and two `job_i` pins beside it on the bottom edge. The router's 61 passes left 24,563, 7,602, 6,603, 580 and 96 violations, then fewer than 30, and 2 that its last 34 passes did not clear. Detailed routing 2 hours 42 minutes with 2 threads (`PNR_CORES=2`), peak 16.1 GB, nothing else heavy running, on commit 34dc0fb (its RTL has not changed since 0d9fd38). 9,932 ports, with pins on M4 to M7 one track apart, die 121.2 um square at 40%. A first run beside the channel buffer was ended by the kernel for memory at the start of its third pass (16.5 GB with 3 threads). Its netlist leaves reset from X with every control output known |
-| column, symbol and z stores (`ldg_lane_stores`) | 4 antennas | 37,721 | 12 fakeregfile_32x46 | not finished. A run on commit 81eba51 with one thread (`PNR_CORES=1`) was at 30% of its first detailed-routing pass (1,840 violations open) with 10.4 GB resident, 2 hours after its start, when these figures were written. 1,642 ports. It has no control output, so its netlist is not started from X |
+| column, symbol and z stores (`ldg_lane_stores`) | 4 antennas | 37,721 | 12 fakeregfile_32x46 | not finished. A second run on commit b7adc35, with one M1-M2 rail via per 0.54 um, went through global routing in 500 s at 1.24 GB beside the layer tables' routing, and its detailed routing started once those ended. With 6 threads (`PNR_CORES=6`) the router's first pass took 8 minutes 52 seconds and left 9,625 violations at a peak of 9.6 GB, and its second pass was running, beside `.ci/run`, when these figures were written. The first run (commit 81eba51, the platform's grid, 1 thread) held 10.4 GB at 30% of its first pass. 1,642 ports. It has no control output, so its netlist is not started from X |
 | rest of the lane (`ldg_lane` without its parts) | 4 antennas | 5,726 | none | passes: 12,291 of 12,291 nets routed, 0 DRC violations (1,952, 194, 124, 27 and then 4 after the router's first passes), setup +1,336.1 ps (WC) and +1,587.4 ps (BC), hold +30.3 ps (WC) and +20.1 ps (BC), clock insertion 134 to 165 ps (WC), 68 minutes with 2 threads (`PNR_CORES=2`), 4.1 GB, routed on commit 0d9fd38 (its RTL has not changed since). 3,839 ports, with pins on M4 to M7 one track apart. Its netlist leaves reset from X with every control output known. Before the layer tables and the stores were taken out it had 82,085 cells |
 
 `make pnr-gates` runs the channel-buffer testbench at the layout's size
