@@ -390,10 +390,10 @@ the record writer's change to offer its first data beat with the address
 and the job engine's corrected abort assertion, so the case has not run on
 a netlist of the current RTL.
 
-On commit 3549f04 `.ci/run` passed on a clean clone restricted to six
-cores in about 13 minutes (`formal` 280 s, `lint` 173 s, `elab` 188 s,
-`test` 304 s with 149 top-level cases of group `ci` and 11 of the gates
-build, `mutants` 159 s with 42 killed and 4 equivalent, coverage 97.0% of
+On commit 030b0a4 `.ci/run` passed on a clean clone restricted to six
+cores in about 13 minutes (`formal` 299 s, `lint` 184 s, `elab` 196 s,
+`test` 333 s with 150 top-level cases of group `ci` and 11 of the gates
+build, `mutants` 158 s with 42 killed and 4 equivalent, coverage 97.0% of
 lines, 98.7% of branches and 48 of 48 cover points), beside a layout on
 the other two cores. Before the register stages `make ci` took 24, 27 and 23 minutes in three
 runs on an 8-core machine. On the tree before the register copies
