@@ -395,6 +395,11 @@ class Epoch:
     # end of the epoch's n-th descriptor read
     timeouts: dict = field(default_factory=dict)
     pauses: list = field(default_factory=list)
+    # Timeouts that the interface specification leaves open, which the case must make invisible
+    # in every output and record field but flag bit 5, and INPUT_TIMEOUT writes placed as the
+    # gaps are, as (stream, position, cycles, reference, value)
+    open_timeouts: dict = field(default_factory=dict)
+    timeout_writes: list = field(default_factory=list)
 
     def add(self, job, rng, send=True):
         self.jobs.append(job)
@@ -440,6 +445,11 @@ class Case:
                         out.write(f"timeout {stream} {position}\n")
                 for stream, position, cycles, reference in sorted(epoch.pauses):
                     out.write(f"pause {stream} {position} {cycles} {reference}\n")
+                for stream, positions in epoch.open_timeouts.items():
+                    for position in positions:
+                        out.write(f"open_timeout {stream} {position}\n")
+                for stream, position, cycles, reference, value in epoch.timeout_writes:
+                    out.write(f"timeout_write {stream} {position} {cycles} {reference} {value}\n")
                 for job in epoch.jobs:
                     out.write(f"desc {job.index} {int.from_bytes(job.descriptor(), 'little'):0128x}\n")
                 for stream in ("chan", "rx", "sym"):
