@@ -698,6 +698,16 @@ descriptor reads ended. The block's idle count starts when the job is
 accepted, a few cycles after its read ends, so a gap counted from the read
 is a little longer than the idle count it gives.
 
+A case can write INPUT_TIMEOUT at a time placed in the same way as a gap.
+Where the interface specification leaves open whether a timeout happens,
+the case names that timeout as open and hides its outcome, for example
+with zero data in everything the timeout would zero-fill. The testbench
+then runs the model with and without the open timeouts and fails the case
+if the two runs differ in any output beat or in any record field other
+than flag bit 5. That bit is not checked for the jobs concerned, and
+IRQ_STATUS bit 3 is checked only when the case also expects a timeout of
+its own. Each run of such a case prints the bit that the block wrote.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 38 34
@@ -754,6 +764,64 @@ is a little longer than the idle count it gives.
        cycles inside an RE, between symbols and before a downlink job's
        first layer symbol
      - nothing is cut and IRQ bit 3 is never set
+   * - ``timeout_lowered_above_count``
+     - INPUT_TIMEOUT 5,000. Job 0's received vectors are held for 1,500
+       cycles after the first beat of RE 4, and INPUT_TIMEOUT is written to
+       1,000 about 700 cycles into the gap. Job 1 has a gap of 800 cycles
+     - job 0 is cut at the held beat, with one framing error and flag
+       bit 5, because the count runs on across the write. A count restarted
+       by the write would not reach 1,000 before the gap ends. Job 1 runs
+       whole
+   * - ``timeout_lowered_below_count``
+     - INPUT_TIMEOUT 3,000. Job 0's vectors are held for 1,300 cycles ahead
+       of its last RE, whose data are zero, and INPUT_TIMEOUT is written to
+       500 about 1,000 cycles into the gap. Job 1 has a gap of 800 cycles
+     - whether job 0 ends at the write is open, so its flag bit 5 is not
+       checked, and the gap ends 300 cycles after the write, before job 1
+       could time out while it waits. Everything else is exact either way,
+       and job 1 is cut at its gap
+   * - ``timeout_zeroed_mid_count``
+     - INPUT_TIMEOUT 1,000. Job 0's vectors are held for 3,000 cycles inside
+       RE 4, with INPUT_TIMEOUT written to 0 about 500 cycles into the gap.
+       INPUT_TIMEOUT is written to 600 about 100 cycles into a gap of 900
+       cycles inside job 1
+     - job 0 is not cut. Job 1 is cut at its gap, whatever the count held
+       while the timeout was off
+   * - ``timeout_reset_mid_count``
+     - INPUT_TIMEOUT 600. Uplink job 0's vectors are held after the first
+       beat of RE 4 and downlink job 1's first layer symbol is held, and the
+       reset comes 400 cycles after job 0's last beat. An APB write and the
+       new jobs' beats come in the first cycle after the reset, and the new
+       jobs have gaps of 500 cycles on all three streams
+     - IRQ_STATUS read just before the reset shows no timeout. Nothing is
+       cut after the reset, so no count survives it
+   * - ``timeout_reset_after_cut``
+     - as above, with job 1's layer symbols not held and the reset 620
+       cycles after job 0's last beat, about 20 cycles after the timeout
+       ended job 0's input
+     - IRQ_STATUS read just before the reset shows INPUT_TIMEOUT. Nothing is
+       cut after the reset
+   * - ``timeout_abort_leftover``
+     - INPUT_TIMEOUT 600. Jobs 0 and 1, with 320 and 400 received-vector
+       beats, are aborted 100 cycles after job 0's 20th beat with the rest
+       held at the source, so 700 left-over beats, job 1's start beat among
+       them, reach the port after ABORT_DONE ahead of job 2's and are
+       dropped one a cycle. Job 2 is the last job, with zero vectors
+     - the left-over beats never become data and job 1's start beat counts
+       no tag error. Whether job 2 counts the cycles of the drop is open,
+       so its flag bit 5 is not checked
+   * - ``timeout_cancelled_leftover``
+     - INPUT_TIMEOUT 600. A rejected descriptor's 800 received-vector beats
+       come 20 cycles after the descriptor read of job 2, which is fetched
+       after RESTART and is the last job, with zero vectors
+     - as above
+   * - ``timeout_cancelled_count_held``
+     - INPUT_TIMEOUT 600. 400 idle cycles after job 2's descriptor read, 80
+       beats of a rejected descriptor, then 400 idle cycles before job 2's
+       first beat, with job 3 behind it
+     - the drop never restarts the count, so counted with the drop or not
+       it passes 600 in the second gap. Job 2 is zero-filled in full with
+       flag bit 5, and its late first beat counts one tag error in job 3
 
 The case's gaps stay at least 100 cycles short of the timeout. Source gaps
 of 10% add a few cycles at most, so the margin is wide. The timeout cases
@@ -761,7 +829,69 @@ that expect a cut fail on an RTL whose ingress has no timeout, because the
 waiting job then never ends and the watchdog stops the case. Beats of an
 ended job that come after the timeout are sent only while the next job of
 the same stream has been accepted, because the specification does not say
-where they wait while no job of their stream is accepted.
+where they wait while no job of their stream is accepted. The two cases
+with an open cut before a last job's first beat are the exception, because
+that job's beats then have no job to go to and the case no longer needs
+them.
+
+Two points of the interface specification are open, and the cases above
+check around them. The first is a value written below the count already
+reached, because the timeout acts "when the count reaches INPUT_TIMEOUT".
+The block ends the job (``timeout_lowered_below_count`` prints flag bit 5
+set). The second is a job that waits for its first beat while beats of an
+aborted job or a cancelled tag are dropped. The count "holds its value
+while TREADY is low, and also while TREADY is raised only to drop a waiting
+beat of an aborted job or a cancelled tag", but that job's TREADY would be
+high anyway. The block counts those cycles and ends job 2 of both
+``timeout_abort_leftover`` and ``timeout_cancelled_leftover`` by the
+timeout during the drop. No top-level case drops such a beat while the
+block holds TREADY low for the job itself, where both readings hold the
+count, because the testbench cannot place a beat inside a stall of the
+block.
+
+In the two reset cases the testbench reads IRQ_STATUS just before it
+asserts the reset, because a timeout shortly before a reset leaves no
+record. The eight cases from ``timeout_lowered_above_count`` on are in the
+``ci`` group and pass on the current RTL. Each was also run once against
+faults planted in a copy of the RTL, which are not part of the mutant
+table:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - planted fault
+     - cases that failed
+   * - the idle count restarts when INPUT_TIMEOUT is written
+     - ``timeout_lowered_above_count``
+   * - the framer takes INPUT_TIMEOUT only when its stream's current job
+       changes
+     - ``timeout_lowered_above_count``, ``timeout_zeroed_mid_count``
+   * - the framer takes INPUT_TIMEOUT only while its stream has no current
+       job
+     - ``timeout_lowered_above_count``, ``timeout_lowered_below_count``,
+       ``timeout_zeroed_mid_count``
+   * - INPUT_TIMEOUT keeps its value through a reset
+     - ``timeout_reset_mid_count``, ``timeout_reset_after_cut``, at the
+       reset in mid-run as well as at the first one
+   * - the framer's flag that ends a timed-out job keeps its value through a
+       reset
+     - both reset cases, at the first reset from random initial state. From
+       zeroed initial state, resets placed a few cycles after the timeout
+       did not catch it
+   * - the idle count restarts at every dropped beat of a cancelled tag
+     - ``timeout_cancelled_count_held``
+   * - a start beat of a cancelled tag counts a tag error
+     - ``timeout_abort_leftover``, ``timeout_cancelled_leftover``,
+       ``timeout_cancelled_count_held``
+
+Three more faults failed none of these cases: the idle count cleared
+neither by the reset nor while its stream has no current job
+(INPUT_TIMEOUT resets to 0, and the count restarts while it is 0), the count not restarted by the timeout's own cut (the end of the
+job's input restarts it too), and a waiting beat of a cancelled tag left to
+the framer's ordinary drop (a beat without a start flag is dropped anyway
+while the job waits for its first beat). The reasons given are readings
+of the framer, not proofs.
 
 Ring sizes
 ----------

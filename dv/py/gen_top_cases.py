@@ -2252,6 +2252,192 @@ def timeout_off(name):
     return result
 
 
+def two_uplink_epoch(rng):
+    epoch = Epoch()
+    epoch.add(uplink_small(rng, 0), rng)
+    epoch.add(uplink_small(rng, 1, first_bundle=6), rng)
+    return epoch
+
+
+@case()
+def timeout_lowered_above_count(name):
+    """INPUT_TIMEOUT 5,000, and job 0's received vectors held for 1,500 cycles after the first beat
+    of RE 4. INPUT_TIMEOUT is written to 1,000 about 700 cycles into the gap, so the count that
+    keeps running reaches the new value and cuts RE 4, while a count restarted by the write would
+    not reach it before the gap ends. A gap of 800 cycles in job 1 stays whole."""
+    result = new_case(name, "ci", input_timeout=5000)
+    rng = rng_of(name)
+    epoch = two_uplink_epoch(rng)
+    epoch.timeouts = {"rx": [9]}
+    epoch.pauses = [("rx", 9, 1500, -1), ("rx", 21, 800, -1)]
+    epoch.timeout_writes = [("rx", 9, 700, -1, 1000)]
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def timeout_lowered_below_count(name):
+    """INPUT_TIMEOUT 3,000, and job 0's received vectors held for 1,300 cycles before its last RE.
+    About 1,000 cycles into the gap INPUT_TIMEOUT is written to 500, below the count reached. The
+    interface specification does not say whether that ends the job at once, so the last RE is
+    zero, which makes both outcomes give the same outputs and records apart from job 0's flag
+    bit 5, and the gap ends within 300 cycles of the write, before job 1 could time out while it
+    waits. Job 1 is then cut by a gap of 800 cycles, because its count starts under the new
+    value."""
+    result = new_case(name, "ci", input_timeout=3000)
+    rng = rng_of(name)
+    epoch = Epoch()
+    first = uplink_small(rng, 0)
+    last = first.subcarriers - 1
+    first.rx[-1][last] = np.zeros(MAX_ANT, dtype=complex)
+    first.rx_exp[-1][last] = 0
+    epoch.add(first, rng)
+    epoch.add(uplink_small(rng, 1, first_bundle=6), rng)
+    cut = 2 * first.re_count - 2
+    epoch.open_timeouts = {"rx": [cut]}
+    epoch.timeouts = {"rx": [2 * first.re_count + 5]}
+    epoch.pauses = [("rx", cut, 1300, -1), ("rx", 2 * first.re_count + 5, 800, -1)]
+    epoch.timeout_writes = [("rx", cut, 1000, -1, 500)]
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def timeout_zeroed_mid_count(name):
+    """INPUT_TIMEOUT 1,000, job 0's received vectors held for 3,000 cycles inside RE 4 and
+    INPUT_TIMEOUT written to 0 about 500 cycles into the gap, so nothing ends job 0. INPUT_TIMEOUT
+    is written to 600 about 100 cycles into a gap of 900 inside job 1, which that gap must then
+    cut whatever the count held while the timeout was off."""
+    result = new_case(name, "ci", input_timeout=1000)
+    rng = rng_of(name)
+    epoch = two_uplink_epoch(rng)
+    epoch.timeouts = {"rx": [25]}
+    epoch.pauses = [("rx", 9, 3000, -1), ("rx", 25, 900, -1)]
+    epoch.timeout_writes = [("rx", 9, 500, -1, 0), ("rx", 25, 100, -1, 600)]
+    result.epochs.append(epoch)
+    return result
+
+
+def timeout_reset_case(name, delay, cut):
+    """Uplink job 0 and downlink job 1 at INPUT_TIMEOUT 600, with job 0's received vectors held
+    after the first beat of RE 4, and the reset `delay` cycles after that beat. Without a cut, job
+    1's first layer symbol is held too, so both streams have a count running at the reset. After
+    the reset the APB write and the new jobs' beats come in the first cycle, and gaps of 500
+    cycles inside an RE, inside a column and before job 1's first layer symbol must not be cut."""
+    result = new_case(name, "ci", input_timeout=TIMEOUT, first_cycle=1, irq_read_before_reset=1)
+    rng = rng_of(name)
+    before = Epoch()
+    before.add(uplink_small(rng, 0), rng)
+    before.add(downlink_small(rng, 1), rng)
+    before.pauses = [("rx", 9, 20 * TIMEOUT, -1)]
+    if cut:
+        before.timeouts = {"rx": [9]}
+    else:
+        before.pauses.append(("sym", 0, 20 * TIMEOUT, 1))
+    after = Epoch(kind="reset", at=("in", STREAM_INDEX["rx"], 0, 9, delay))
+    after.add(uplink_small(rng, 0), rng)
+    after.add(downlink_small(rng, 1), rng)
+    gap = TIMEOUT - 100
+    after.pauses = [("rx", 9, gap, -1), ("chan", 3, gap, -1), ("sym", 0, gap, 1)]
+    result.epochs += [before, after]
+    return result
+
+
+@case()
+def timeout_reset_mid_count(name):
+    """The reset comes 400 cycles into the gap, before either count reaches 600"""
+    return timeout_reset_case(name, 400, False)
+
+
+@case()
+def timeout_reset_after_cut(name):
+    """The reset comes about 20 cycles after the timeout ended job 0's input. IRQ_STATUS is read
+    just before the reset and must show INPUT_TIMEOUT."""
+    return timeout_reset_case(name, TIMEOUT + 20, True)
+
+
+def zero_uplink(rng, index, **fields):
+    """uplink_small with every received vector zero, so a job zero-filled from its first beat on
+    gives the same outputs as one that took its beats"""
+    job = uplink_small(rng, index, **fields)
+    for symbol in range(job.symbols):
+        for subcarrier in range(job.subcarriers):
+            job.rx[symbol][subcarrier] = np.zeros(MAX_ANT, dtype=complex)
+            job.rx_exp[symbol][subcarrier] = 0
+    return job
+
+
+@case()
+def timeout_abort_leftover(name):
+    """Jobs 0 and 1 have 320 and 400 received-vector beats, and the abort comes 100 cycles after job
+    0's 20th beat, with the rest held at the source. After ABORT_DONE the 700 left-over beats, job 1's
+    start beat among them, reach the port ahead of job 2's and are dropped one a cycle while job 2
+    waits for its first beat, longer than INPUT_TIMEOUT 600. The interface specification does not
+    say whether those cycles count while the job would take a beat anyway, so job 2's vectors are
+    zero and it is the last job on the stream: a cut before its first beat then changes nothing
+    but flag bit 5. Job 1's start beat, of a cancelled tag, must be dropped without a tag error."""
+    result = new_case(name, "ci", input_timeout=TIMEOUT, rx_gap=0)
+    rng = rng_of(name)
+    before = Epoch()
+    before.add(uplink(rng, 0, layers=2, iterations=1, bundle_size=10, bundle_count=4, symbols=4), rng)
+    before.add(uplink(rng, 1, layers=1, iterations=1, bundle_size=10, bundle_count=4, symbols=5, first_bundle=4),
+               rng)
+    before.pauses = [("rx", 20, 100 * TIMEOUT, -1)]
+    after = Epoch(kind="abort", at=("in", STREAM_INDEX["rx"], 0, 20, 100))
+    after.add(zero_uplink(rng, 2, first_bundle=0), rng)
+    after.open_timeouts = {"rx": [0]}
+    result.epochs += [before, after]
+    return result
+
+
+def cancelled_timeout_case(name, rejected_res, before, after, last_zero):
+    """Uplink job 0, a rejected descriptor 1 (K = 0) whose received vectors are sent, and job 2
+    fetched after RESTART, with job 3 behind it unless job 2 is the last job, whose vectors are
+    then zero. The rejected job's beats wait until `before` cycles after job 2's descriptor read
+    and are dropped one a cycle while job 2 waits for its first beat, which comes `after` cycles
+    behind them."""
+    result = new_case(name, "ci", input_timeout=TIMEOUT, rx_gap=0, irq_recheck=1)
+    rng = rng_of(name)
+    epoch = Epoch()
+    first = uplink_small(rng, 0)
+    epoch.add(first, rng)
+    rejected = uplink(rng, 1, layers=1, iterations=1, bundle_size=5, bundle_count=rejected_res // 40, symbols=8,
+                      first_bundle=4, raw_iterations=0)
+    epoch.add(rejected, rng)
+    if last_zero:
+        epoch.add(zero_uplink(rng, 2, first_bundle=6), rng)
+    else:
+        epoch.add(uplink_small(rng, 2, first_bundle=6), rng)
+        epoch.add(uplink_small(rng, 3, first_bundle=10), rng)
+    start = 2 * first.re_count
+    resume = start + 2 * rejected.re_count
+    epoch.pauses = [("rx", start, before, 2)]
+    if after > 0:
+        epoch.pauses.append(("rx", resume, after, -1))
+    result.epochs.append(epoch)
+    return result, resume
+
+
+@case()
+def timeout_cancelled_leftover(name):
+    """The rejected job's 800 beats come 20 cycles after job 2's descriptor read and job 2's own
+    beats right behind them. As in timeout_abort_leftover, whether the drop counts is left open,
+    so job 2 is the last job and its vectors are zero."""
+    result, resume = cancelled_timeout_case(name, 400, 20, 0, True)
+    result.epochs[0].open_timeouts = {"rx": [resume]}
+    return result
+
+
+@case()
+def timeout_cancelled_count_held(name):
+    """400 idle cycles before the rejected job's 80 beats and 400 after them. Counted with the drop
+    or not, the count passes 600 in the second gap, because the drop never restarts it. Job 2 is
+    zero-filled with flag bit 5, and its late first beat is a wrong-tag beat of job 3."""
+    result, resume = cancelled_timeout_case(name, 40, 400, 400, False)
+    result.epochs[0].timeouts = {"rx": [resume]}
+    return result
+
+
 @case()
 def ring_size_257(name):
     """DESC_SIZE writes of 257, 1, 513 and 65281 are refused with PSLVERR, before and after a legal
