@@ -1092,6 +1092,24 @@ module tb_ldg_ingress;
     check(waited < 3000, $sformatf("columns of slot %0d missing", slot));
   endtask
 
+  // Set-up of a directed timeout case: INPUT_TIMEOUT, no source gaps, a sink that is always
+  // ready, and the timeouts seen so far
+  task automatic start_timeout_case(input int value, output int base);
+    input_timeout = value;
+    gap_percent   = 0;
+    ready_percent = 100;
+    base          = timeouts_seen;
+  endtask
+
+  // Two jobs loaded, each with its channel sent clean
+  task automatic load_with_channels(input job_t first, input job_t second, output int slot_a,
+                                    output int slot_b);
+    load(first, slot_a);
+    load(second, slot_b);
+    stim.clean_channel(first, slot_a);
+    stim.clean_channel(second, slot_b);
+  endtask
+
   task automatic end_timeout_case();
     @(negedge clk);
     input_timeout = '0;
@@ -1884,16 +1902,10 @@ module tb_ldg_ingress;
       // REs and no tag error of its own. A late beat of the job is then dropped uncounted, and
       // job 201 is taken.
       "timeout_lost_start_rx": begin
-        input_timeout = 32;
-        gap_percent = 0;
-        ready_percent = 100;
-        timeouts_base = timeouts_seen;
-        first = stimulus::make_job(200, MODE_MMSE, 2, ANT_32, 2, 1, 2, 200, 0);
+        start_timeout_case(32, timeouts_base);
+        first  = stimulus::make_job(200, MODE_MMSE, 2, ANT_32, 2, 1, 2, 200, 0);
         second = stimulus::make_job(201, MODE_MMSE, 2, ANT_64, 2, 1, 1, 204, 0);
-        load(first, slot_a);
-        load(second, slot_b);
-        stim.clean_channel(first, slot_a);
-        stim.clean_channel(second, slot_b);
+        load_with_channels(first, second, slot_a, slot_b);
         for (int b = 0; b < 8; b++) begin
           stim.push_rx({32{stim.next_random()}}, 1'b0, 200, '0, b % 4 == 3);
           stim.mark_dropped(0);
@@ -1914,16 +1926,10 @@ module tb_ldg_ingress;
       // The job's late start beat is then a wrong-tag beat of job 203, whose own first beat is
       // lost, so job 203 ends by the timeout too. Job 205 is taken after both.
       "timeout_sym": begin
-        input_timeout = 20;
-        gap_percent = 0;
-        ready_percent = 100;
-        timeouts_base = timeouts_seen;
-        first = stimulus::make_job(202, MODE_DOWNLINK, 3, ANT_16, 4, 1, 1, 208, 0);
+        start_timeout_case(20, timeouts_base);
+        first  = stimulus::make_job(202, MODE_DOWNLINK, 3, ANT_16, 4, 1, 1, 208, 0);
         second = stimulus::make_job(203, MODE_DOWNLINK, 2, ANT_16, 2, 1, 2, 212, 0);
-        load(first, slot_a);
-        load(second, slot_b);
-        stim.clean_channel(first, slot_a);
-        stim.clean_channel(second, slot_b);
+        load_with_channels(first, second, slot_a, slot_b);
         for (int c = 0; c < 2; c++) begin
           symbols = layer_vec_t'(stim.random_vector());
           stim.push_sym(symbols, c == 0, 202, 1'b0);
@@ -1951,11 +1957,8 @@ module tb_ldg_ingress;
       // Channel: job 206's start flag is lost and its columns are dropped. The timeout completes
       // it with zero columns, whose bundles received no exponent, and job 207 follows.
       "timeout_lost_start_chan": begin
-        input_timeout = 28;
-        gap_percent = 0;
-        ready_percent = 100;
-        timeouts_base = timeouts_seen;
-        first = stimulus::make_job(206, MODE_MMSE, 2, ANT_64, 1, 2, 1, 220, 0);
+        start_timeout_case(28, timeouts_base);
+        first  = stimulus::make_job(206, MODE_MMSE, 2, ANT_64, 1, 2, 1, 220, 0);
         second = stimulus::make_job(207, MODE_MMSE, 3, ANT_64, 1, 1, 1, 224, 0);
         load(first, slot_a);
         load(second, slot_b);
@@ -1979,10 +1982,7 @@ module tb_ldg_ingress;
       // item are never cut: on the channel of job 208, the received vectors of job 209 and the
       // layer symbols of job 210
       "timeout_gaps": begin
-        input_timeout = 24;
-        gap_percent = 0;
-        ready_percent = 100;
-        timeouts_base = timeouts_seen;
+        start_timeout_case(24, timeouts_base);
         first = stimulus::make_job(208, MODE_MMSE, 2, ANT_64, 1, 2, 1, 228, 0);
         load(first, slot_a);
         saturations = stim.clean_uplink(first, slot_a);
@@ -2033,10 +2033,7 @@ module tb_ldg_ingress;
       // first beat of RE 1 waiting for its second, then eight more idle cycles before the
       // second beat comes. The job is not cut.
       "timeout_stall_rx": begin
-        input_timeout = 20;
-        gap_percent = 0;
-        ready_percent = 100;
-        timeouts_base = timeouts_seen;
+        start_timeout_case(20, timeouts_base);
         first = stimulus::make_job(211, MODE_MMSE, 2, ANT_64, 2, 1, 1, 240, 0);
         load(first, slot_a);
         stim.clean_channel(first, slot_a);
@@ -2067,16 +2064,10 @@ module tb_ldg_ingress;
       // INPUT_TIMEOUT is written, the count starts from zero and ends the job, and job 213
       // follows.
       "timeout_off": begin
-        input_timeout = 0;
-        gap_percent = 0;
-        ready_percent = 100;
-        timeouts_base = timeouts_seen;
-        first = stimulus::make_job(212, MODE_MMSE, 2, ANT_32, 2, 1, 2, 244, 0);
+        start_timeout_case(0, timeouts_base);
+        first  = stimulus::make_job(212, MODE_MMSE, 2, ANT_32, 2, 1, 2, 244, 0);
         second = stimulus::make_job(213, MODE_MMSE, 2, ANT_32, 1, 1, 1, 248, 0);
-        load(first, slot_a);
-        load(second, slot_b);
-        stim.clean_channel(first, slot_a);
-        stim.clean_channel(second, slot_b);
+        load_with_channels(first, second, slot_a, slot_b);
         wait_cycles(3000);
         check(timeouts_seen == timeouts_base && rx_tready && !re_valid && !stats[slot_a].timed_out,
               "job ended with INPUT_TIMEOUT zero");
@@ -2099,16 +2090,10 @@ module tb_ldg_ingress;
       // counted once in framing_errors, and the rest of the job is padded with no tag error.
       // A late beat of the job is dropped uncounted before job 215.
       "timeout_cut_rx": begin
-        input_timeout = 16;
-        gap_percent = 0;
-        ready_percent = 100;
-        timeouts_base = timeouts_seen;
-        first = stimulus::make_job(214, MODE_MMSE, 2, ANT_64, 3, 1, 2, 252, 0);
+        start_timeout_case(16, timeouts_base);
+        first  = stimulus::make_job(214, MODE_MMSE, 2, ANT_64, 3, 1, 2, 252, 0);
         second = stimulus::make_job(215, MODE_MMSE, 2, ANT_32, 2, 1, 1, 256, 0);
-        load(first, slot_a);
-        load(second, slot_b);
-        stim.clean_channel(first, slot_a);
-        stim.clean_channel(second, slot_b);
+        load_with_channels(first, second, slot_a, slot_b);
         saturations = stim.rx_vector(first, slot_a, 0, 0, 1'b1, 1'b0);
         saturations += stim.rx_cut(first, slot_a, 0, 1, 1'b0);
         stim.expect_zero_res(first, slot_a, 0, 2);
@@ -2124,16 +2109,10 @@ module tb_ldg_ingress;
       // As above with the sink not ready in the cycle the input ends. The cut RE stays offered,
       // and a beat of the job that arrives meanwhile is not taken for it.
       "timeout_cut_stalled_rx": begin
-        input_timeout = 16;
-        gap_percent = 0;
-        ready_percent = 100;
-        timeouts_base = timeouts_seen;
-        first = stimulus::make_job(216, MODE_MMSE, 2, ANT_64, 3, 1, 2, 260, 0);
+        start_timeout_case(16, timeouts_base);
+        first  = stimulus::make_job(216, MODE_MMSE, 2, ANT_64, 3, 1, 2, 260, 0);
         second = stimulus::make_job(217, MODE_MMSE, 2, ANT_32, 2, 1, 1, 264, 0);
-        load(first, slot_a);
-        load(second, slot_b);
-        stim.clean_channel(first, slot_a);
-        stim.clean_channel(second, slot_b);
+        load_with_channels(first, second, slot_a, slot_b);
         saturations = stim.rx_vector(first, slot_a, 0, 0, 1'b1, 1'b0);
         saturations += stim.rx_cut(first, slot_a, 0, 1, 1'b0);
         stim.expect_zero_res(first, slot_a, 0, 2);
@@ -2159,11 +2138,8 @@ module tb_ldg_ingress;
       // is completed with zeros and counted once, column 2 is padded with the bundle's
       // exponent, and bundle 1 is padded whole.
       "timeout_cut_chan": begin
-        input_timeout = 16;
-        gap_percent = 0;
-        ready_percent = 100;
-        timeouts_base = timeouts_seen;
-        first = stimulus::make_job(218, MODE_MMSE, 3, ANT_64, 1, 2, 1, 268, 0);
+        start_timeout_case(16, timeouts_base);
+        first  = stimulus::make_job(218, MODE_MMSE, 3, ANT_64, 1, 2, 1, 268, 0);
         second = stimulus::make_job(219, MODE_MMSE, 2, ANT_32, 1, 1, 1, 272, 0);
         load(first, slot_a);
         load(second, slot_b);
@@ -2186,10 +2162,7 @@ module tb_ldg_ingress;
       // the cycle the timeout would end the input, so the abort wins. The count of job 222's
       // received vectors starts from zero after the abort, and job 223 is taken.
       "timeout_abort": begin
-        input_timeout = 24;
-        gap_percent = 0;
-        ready_percent = 100;
-        timeouts_base = timeouts_seen;
+        start_timeout_case(24, timeouts_base);
         first = stimulus::make_job(220, MODE_MMSE, 2, ANT_64, 4, 1, 2, 276, 0);
         load(first, slot_a);
         stim.clean_channel(first, slot_a);
