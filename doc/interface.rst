@@ -555,11 +555,19 @@ Errors
        every cycle in which the stream has a current job, TREADY is high and
        no beat is taken for that job (TVALID is low, or the beat is
        dropped, as a wrong-tag first beat or a beat after a missing TLAST
-       is). It holds its value while TREADY is low, and also while TREADY
-       is raised only to drop a waiting beat of an aborted job or a
-       cancelled tag. It restarts from zero when a beat is taken for the job
-       (its first beat or data) and when the stream's current job changes.
-       When the count reaches INPUT_TIMEOUT, the job's input on that stream
+       is). A beat of an aborted job or a cancelled tag dropped in a cycle
+       in which the job could take a beat is such a dropped beat, so a
+       stream of left-over beats counts toward the timeout of the job that
+       waits for its first beat. The count holds its value while TREADY is
+       low, and also while TREADY is raised only to drop a waiting beat of
+       an aborted job or a cancelled tag at a time the job itself cannot
+       take one. It restarts from zero when a beat is taken for the job
+       (its first beat or data) and when the stream's current job changes,
+       and it stays at zero while INPUT_TIMEOUT is zero, so a count starts
+       afresh when the timeout is turned on again. INPUT_TIMEOUT is compared
+       with the count in every cycle, so a value written at or below the
+       count already reached acts as the count reaching it. When the count
+       reaches INPUT_TIMEOUT, the job's input on that stream
        ends in the next cycle as if a start-of-job beat of another job had
        arrived: the job is completed with zero-filled REs, layer symbols or
        columns, an item cut short is completed with zeros and counted once
