@@ -500,10 +500,25 @@ module tb_ldg_top;
   int desc_prod = 0;
   int posted = 0;
   int posted_slots[$];
-  int pending_error_code[$];
-  int pending_error_index[$];
-  bit pending_error_rejected[$];
-  longint pending_error_read[$];
+
+  // ERRORs expected from error records, one per record in record order. read_cycle is the last
+  // beat of a rejected descriptor's read, or -1 when the record's write error is what halts the
+  // ring. A rejection read again keeps the record number of its first record in rejection. An
+  // ERROR that may have been raised just before a W1C write that cleared it is kept as
+  // maybe_cleared until a later read tells. raised_errors keeps every one since reset for
+  // ERROR_INFO, and moved_rejection is the last rejection software moved DESC_CONS past.
+  typedef struct packed {
+    int code;
+    int index;
+    bit rejected;
+    longint read_cycle;
+    int record;
+    int rejection;
+    bit maybe_cleared;
+  } expected_error_t;
+  expected_error_t pending_errors[$];
+  expected_error_t raised_errors[$];
+  int moved_rejection;
   bit cancelled_carry[256];
 
   // The last rejected descriptor's record, which a read of that descriptor after the record
@@ -512,6 +527,7 @@ module tb_ldg_top;
   // slot. rejection_repeats counts the repeated reads.
   bit repeat_armed;
   record_t repeat_record;
+  int repeat_rejection;
   logic [AXI_ADDR_W-1:0] repeat_address;
   int repeat_read_mark;
   int repeat_read_limit;
@@ -1141,11 +1157,109 @@ module tb_ldg_top;
                      first_in_stream[j][STREAM_CHAN], first_in_stream[j][STREAM_SYM]);
   endfunction
 
-  function automatic void expect_error(int code, int index, bit rejected, longint read_cycle = -1);
-    pending_error_code.push_back(code);
-    pending_error_index.push_back(index);
-    pending_error_rejected.push_back(rejected);
-    pending_error_read.push_back(read_cycle);
+  // Called from the record check, so the error belongs to the record just counted
+  function automatic void expect_error(int code, int index, bit rejected, longint read_cycle = -1,
+                                       int rejection = -1);
+    expected_error_t error;
+    error.code = code;
+    error.index = index;
+    error.rejected = rejected;
+    error.read_cycle = read_cycle;
+    error.record = records_written - 1;
+    error.rejection = rejection >= 0 ? rejection : records_written - 1;
+    error.maybe_cleared = 1'b0;
+    pending_errors.push_back(error);
+    raised_errors.push_back(error);
+  endfunction
+
+  function automatic longint response_edge(int record);
+    return record < record_done_edges.size() ? record_done_edges[record] : -1;
+  endfunction
+
+  // ERROR rises with JOB_DONE within four cycles of the record's write response, so a read at
+  // a given edge shows it for certain once JOB_DONE would be, and may show it from the response
+  // on. A W1C write clears it under the same bounds.
+  function automatic bit error_settled(expected_error_t error, longint at);
+    longint done;
+    done = response_edge(error.record);
+    return done >= 0 && done + JOB_DONE_CYCLES + APB_SLACK <= at;
+  endfunction
+
+  function automatic bit error_possible(expected_error_t error, longint at);
+    longint done;
+    done = response_edge(error.record);
+    return done >= 0 && done < at;
+  endfunction
+
+  // A read of IRQ_STATUS that clears no ERROR. A set bit needs a record that may have raised it.
+  // A clear bit is wrong for a settled error that no W1C write can have cleared, and tells that
+  // a settled one left open by an earlier W1C write was cleared by it.
+  function automatic void note_error_bit(bit set, longint at);
+    expected_error_t kept[$];
+    bit possible;
+    possible = 1'b0;
+    foreach (pending_errors[n]) if (error_possible(pending_errors[n], at)) possible = 1'b1;
+    if (set) begin
+      if (!possible) fail($sformatf("IRQ_STATUS.ERROR set at cycle %0d with no error record", at));
+      return;
+    end
+    foreach (pending_errors[n]) begin
+      if (!error_settled(pending_errors[n], at)) begin
+        kept.push_back(pending_errors[n]);
+      end else if (!pending_errors[n].maybe_cleared) begin
+        fail($sformatf(
+             "IRQ_STATUS.ERROR clear at cycle %0d after the error record of descriptor %0d at %0d",
+             at,
+             pending_errors[n].index,
+             response_edge(pending_errors[n].record)
+             ));
+      end
+    end
+    pending_errors = kept;
+  endfunction
+
+  // ERROR_INFO holds the last error raised by the edge of its read
+  function automatic void check_error_info(logic [31:0] info, longint at);
+    int first;
+    int last;
+    bit found;
+    first = 0;
+    last  = -1;
+    foreach (raised_errors[n]) begin
+      if (error_settled(raised_errors[n], at)) first = n;
+      if (error_possible(raised_errors[n], at)) last = n;
+    end
+    found = 1'b0;
+    for (int n = first; n <= last; n++) begin
+      if (info[7:0] == 8'(raised_errors[n].code) && info[31:16] == 16'(raised_errors[n].index))
+        found = 1'b1;
+    end
+    if (!found && last >= 0) begin
+      fail($sformatf(
+           "ERROR_INFO %h, expected code %0d index %0d",
+           info,
+           raised_errors[last].code,
+           raised_errors[last].index
+           ));
+    end
+  endfunction
+
+  // Records counted by JOBS_DONE or CPL_PROD at a read lie between the settled responses and
+  // every response before its edge
+  function automatic void check_record_count(logic [31:0] value, longint at, int modulus,
+                                             string name);
+    int low;
+    int high;
+    bit found;
+    low  = 0;
+    high = 0;
+    foreach (record_done_edges[n]) begin
+      if (record_done_edges[n] + JOB_DONE_CYCLES + APB_SLACK <= at) low++;
+      if (record_done_edges[n] < at) high++;
+    end
+    found = 1'b0;
+    for (int n = low; n <= high; n++) if (value == 32'(n % modulus)) found = 1'b1;
+    if (!found) fail($sformatf("%s reads %0d, %0d to %0d records written", name, value, low, high));
   endfunction
 
   // Cycle of the last beat of the latest read at an address, or -1
@@ -1177,22 +1291,50 @@ module tb_ldg_top;
                      repeat_record.index));
     end
     rejection_repeats++;
-    if (entry_resp != 2'b00) expect_error(int'(ERR_AXI_WRITE), int'(repeat_record.index), 1'b1);
+    if (entry_resp != 2'b00)
+      expect_error(int'(ERR_AXI_WRITE), int'(repeat_record.index), 1'b1, -1, repeat_rejection);
     else
       expect_error(int'(repeat_record.error_code), int'(repeat_record.index), 1'b1,
-                   last_read_done(repeat_address));
+                   last_read_done(repeat_address), repeat_rejection);
     check_complete_record(seen, repeat_record, -1, -1, "");
-    arm_repeat(repeat_record);
+    arm_repeat(repeat_record, repeat_rejection);
     return 1'b1;
   endfunction
 
-  function automatic void arm_repeat(record_t rejected_record);
+  function automatic logic [AXI_ADDR_W-1:0] desc_address(int index);
+    return DESC_BASE + 64'(DESC_BYTES) * 64'(index % desc_size);
+  endfunction
+
+  // A write error response close to a RESTART may halt the ring again just after it
+  function automatic bit halt_since(longint at);
+    foreach (pending_errors[n]) begin
+      if (response_edge(pending_errors[n].record) >= at - JOB_DONE_CYCLES - APB_SLACK)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void arm_repeat(record_t rejected_record, int rejection);
     repeat_armed = 1'b1;
     repeat_record = rejected_record;
-    repeat_address = DESC_BASE + 64'(DESC_BYTES) * 64'(int'(rejected_record.index) % desc_size);
+    repeat_rejection = rejection;
+    repeat_address = desc_address(int'(rejected_record.index));
     repeat_read_mark = u_mem.reads.size();
-    repeat_read_limit = 1 << 30;
     repeat_read_done = last_read_done(repeat_address);
+
+    // Once software has moved DESC_CONS past the descriptor, later reads of its ring slot are
+    // of new descriptors
+    repeat_read_limit = rejection == moved_rejection ? repeat_read_mark : 1 << 30;
+  endfunction
+
+  // A second record of a rejected descriptor, which the model does not hold, is owed once the
+  // descriptor is read again after its first record, and already once a RESTART came after its
+  // check with DESC_CONS left on it, because the block then reads it again
+  function automatic bit repeat_due();
+    if (!repeat_armed) return 1'b0;
+    if (read_between(repeat_address, repeat_read_mark, repeat_read_limit)) return 1'b1;
+    return repeat_read_limit == 1 << 30 && repeat_read_done >= 0 &&
+        restart_edge > repeat_read_done + DescCheckCycles;
   endfunction
 
   function automatic void moved_past(int index);
@@ -1246,7 +1388,7 @@ module tb_ldg_top;
 
     // A rejected descriptor's record whose write fails raises one error, that of the write
     rejected = expected.status == STATUS_MALFORMED || expected.status == STATUS_AXI_ERROR;
-    if (rejected) arm_repeat(expected);
+    if (rejected) arm_repeat(expected, records_written - 1);
     if (entry_resp != 2'b00)
       expect_error(int'(ERR_AXI_WRITE), rejected ? int'(expected.index) : int'(seen.index),
                    rejected);
@@ -1585,10 +1727,9 @@ module tb_ldg_top;
     desc_prod = knob("desc_start", 0);
     cpl_cons = 0;
     pause_epoch = null;
-    pending_error_code.delete();
-    pending_error_index.delete();
-    pending_error_rejected.delete();
-    pending_error_read.delete();
+    pending_errors.delete();
+    raised_errors.delete();
+    moved_rejection = -1;
     repeat_armed = 1'b0;
     rejection_repeats = 0;
     restart_edge = -1;
@@ -1738,20 +1879,28 @@ module tb_ldg_top;
     logic [31:0] block_status;
     logic [31:0] producer;
     logic [31:0] consumer;
-    int code;
-    int index;
-    bit rejected;
-    longint rejected_read;
-    bit restarted;
+    longint read_edge;
+    longint clear_edge;
+    expected_error_t taken[$];
+    expected_error_t kept[$];
+    expected_error_t latest;
+    bit possible;
+    bit have_rejected;
+    bit all_restarted;
+    bit any_restarted;
+    longint halt_from;
     reg_read(REG_IRQ_STATUS, status);
-    check_job_done(status, cycle - 1);
+    read_edge = cycle - 1;
+    check_job_done(status, read_edge);
     note_timeout_irq(status);
+    if (!status[IRQ_ERROR]) note_error_bit(1'b0, read_edge);
     if (status[IRQ_W-1:0] == 0) begin
       if (!polled) fail("irq_o high with no enabled IRQ_STATUS bit");
       return;
     end
     reg_write(REG_IRQ_STATUS, status);
-    if (status[IRQ_JOB_DONE]) job_done_clear_edge = cycle - 1;
+    clear_edge = cycle - 1;
+    if (status[IRQ_JOB_DONE]) job_done_clear_edge = clear_edge;
 
     if (status[IRQ_JOB_DONE] && knob("cpl_hold", 0) == 0) begin
       reg_read(REG_CPL_PROD, producer);
@@ -1760,76 +1909,101 @@ module tb_ldg_top;
     end
 
     if (status[IRQ_ERROR]) begin
+      // One ERROR bit stands for every error raised before the W1C write. Those that may have
+      // been raised just before it stay pending as maybe cleared, and are taken here as well.
+      possible = 1'b0;
+      foreach (pending_errors[n]) begin
+        if (error_possible(pending_errors[n], read_edge)) possible = 1'b1;
+        if (error_settled(pending_errors[n], clear_edge)) begin
+          taken.push_back(pending_errors[n]);
+        end else if (error_possible(pending_errors[n], clear_edge)) begin
+          pending_errors[n].maybe_cleared = 1'b1;
+          taken.push_back(pending_errors[n]);
+          kept.push_back(pending_errors[n]);
+        end else begin
+          kept.push_back(pending_errors[n]);
+        end
+      end
+      pending_errors = kept;
+
       reg_read(REG_ERROR_INFO, info);
+      if (!possible) fail($sformatf("unexpected ERROR interrupt, ERROR_INFO %h", info));
+      check_error_info(info, cycle - 1);
       reg_read(REG_STATUS, block_status);
       $display("cycle %0d: IRQ_STATUS %h, ERROR_INFO %h, STATUS %h, %0d records written", cycle,
                status, info, block_status, record_done_edges.size());
-      rejected_read = -1;
-      if (pending_error_code.size() == 0) begin
-        fail($sformatf("unexpected ERROR interrupt, ERROR_INFO %h", info));
-        code = int'(info[7:0]);
-        index = int'(info[31:16]);
-        rejected = code != int'(ERR_AXI_WRITE);
-      end else begin
-        code = pending_error_code.pop_front();
-        index = pending_error_index.pop_front();
-        rejected = pending_error_rejected.pop_front();
-        rejected_read = pending_error_read.pop_front();
-        if (info[7:0] != 8'(code) || info[31:16] != 16'(index)) begin
-          fail($sformatf("ERROR_INFO %h, expected code %0d index %0d", info, code, index));
-        end
-        // An error record raises ERROR in the cycle it raises JOB_DONE. If that cycle falls
-        // between a read of IRQ_STATUS and the W1C write of the JOB_DONE it showed, the write
-        // clears JOB_DONE alone.
-        if (!status[IRQ_JOB_DONE] && record_done_edges.size() > 0 &&
-            record_done_edges[record_done_edges.size()-1] > job_done_clear_edge + APB_SLACK) begin
-          fail($sformatf(
-               "IRQ_STATUS %h: ERROR for the record of descriptor %0d without JOB_DONE",
-               status,
-               index
-               ));
-        end
+      if (taken.size() > 1) begin
+        $display("cycle %0d: %0d error records taken by one ERROR read", cycle, taken.size());
+      end
+
+      // An error record raises ERROR in the cycle it raises JOB_DONE. If that cycle falls
+      // between a read of IRQ_STATUS and the W1C write of the JOB_DONE it showed, the write
+      // clears JOB_DONE alone.
+      if (!status[IRQ_JOB_DONE] && record_done_edges.size() > 0 &&
+          record_done_edges[record_done_edges.size()-1] > job_done_clear_edge + APB_SLACK) begin
+        fail($sformatf("IRQ_STATUS %h: ERROR for an error record without JOB_DONE", status));
       end
 
       // A RESTART written for a write error while a rejected descriptor's record waited has
       // already cleared the halt of that rejection. DESC_CONS was left on the descriptor, so
       // the block reads it again and rejects it again, and we wait for that second record.
-      restarted = rejected && rejected_read >= 0 && restart_edge >= rejected_read;
+      // The same holds for a write error whose halt came before an earlier RESTART.
+      have_rejected = 1'b0;
+      all_restarted = 1'b1;
+      any_restarted = 1'b0;
+      foreach (taken[n]) begin
+        halt_from = taken[n].read_cycle >= 0 ? taken[n].read_cycle : response_edge(taken[n].record);
+        if (restart_edge >= halt_from) any_restarted = 1'b1;
+        else all_restarted = 1'b0;
+        if (taken[n].rejected && !have_rejected && taken[n].read_cycle >= 0 &&
+            taken[n].rejection != moved_rejection &&
+            last_read_done(desc_address(taken[n].index)) > taken[n].read_cycle) begin
+          $display("cycle %0d: descriptor %0d read again before STATUS was read for its record",
+                   cycle, taken[n].index);
+        end
+        if (taken[n].rejected) begin
+          have_rejected = 1'b1;
+          latest = taken[n];
+        end
+      end
       if (!block_status[STATUS_HALTED]) begin
-        if (!restarted) fail("ERROR interrupt without STATUS.HALTED");
-        $display("cycle %0d: ring already restarted, descriptor %0d left to be rejected again",
-                 cycle, index);
+        if (taken.size() > 0 && !all_restarted) fail("ERROR interrupt without STATUS.HALTED");
+        $display("cycle %0d: ring already restarted, waiting for the next error record", cycle);
       end else begin
         // With the ring halted, the W1C write leaves both bits clear and the counts on the records
-        if (knob("irq_recheck", 0) != 0 && !restarted) begin
+        if (knob("irq_recheck", 0) != 0 && !any_restarted) begin
           reg_read(REG_IRQ_STATUS, again);
           check_job_done(again, cycle - 1);
-          if (again[IRQ_ERROR])
-            fail($sformatf("IRQ_STATUS %h after the W1C write of %h", again, status));
-          reg_expect(REG_JOBS_DONE, record_done_edges.size(), "JOBS_DONE while halted");
-          reg_expect(REG_CPL_PROD, record_done_edges.size() % cpl_size, "CPL_PROD while halted");
+          note_error_bit(again[IRQ_ERROR], cycle - 1);
+          reg_read(REG_JOBS_DONE, producer);
+          check_record_count(producer, cycle - 1, 1 << 30, "JOBS_DONE while halted");
+          reg_read(REG_CPL_PROD, producer);
+          check_record_count(producer, cycle - 1, cpl_size, "CPL_PROD while halted");
           reg_read(REG_STATUS, block_status);
           if (!block_status[STATUS_HALTED]) fail("STATUS.HALTED cleared by the W1C write");
         end
 
-        // The ring halts on a rejected descriptor, so DESC_CONS still points at it
-        if (rejected) begin
+        // The ring halts on a rejected descriptor, and DESC_CONS stays on it until software
+        // moves it, however often the descriptor is read again
+        if (have_rejected && latest.rejection != moved_rejection) begin
           reg_read(REG_DESC_CONS, consumer);
-          if (int'(consumer[15:0]) != index % desc_size) begin
-            fail($sformatf("DESC_CONS %0d while halted on descriptor %0d", consumer[15:0], index));
+          if (int'(consumer[15:0]) != latest.index % desc_size) begin
+            fail($sformatf(
+                 "DESC_CONS %0d while halted on descriptor %0d", consumer[15:0], latest.index));
           end
-        end
-        if (rejected) begin
-          reg_write(REG_DESC_CONS, (index + 1) % desc_size);
-          moved_past(index);
+          reg_write(REG_DESC_CONS, (latest.index + 1) % desc_size);
+          moved_past(latest.index);
+          moved_rejection = latest.rejection;
         end
         reg_write(REG_CTRL, (1 << CTRL_ENABLE) | (1 << CTRL_RESTART));
         restart_edge = cycle - 1;
         reg_read(REG_STATUS, block_status);
-        if (block_status[STATUS_HALTED]) fail("STATUS.HALTED stays set after RESTART");
-        if (knob("irq_recheck", 0) != 0 && !restarted) begin
+        if (block_status[STATUS_HALTED] && !halt_since(restart_edge)) begin
+          fail("STATUS.HALTED stays set after RESTART");
+        end
+        if (knob("irq_recheck", 0) != 0 && !any_restarted) begin
           reg_read(REG_IRQ_STATUS, again);
-          if (again[IRQ_ERROR]) fail($sformatf("IRQ_STATUS %h after RESTART", again));
+          note_error_bit(again[IRQ_ERROR], cycle - 1);
         end
       end
     end
@@ -2476,7 +2650,7 @@ module tb_ldg_top;
       consumer_expected = first_deferred < model.jobs.size() ?
           epochs[e].desc_index[first_deferred] : (desc_prod - early_posted + desc_size) % desc_size;
       refetched = read_done.size() - read_base;
-      if (pending_error_code.size() > 0) begin
+      if (pending_errors.size() > 0) begin
         if (!status[STATUS_HALTED]) fail("STATUS.HALTED cleared by the abort");
       end else if (!written_between(32'(consumer[15:0]), consumer_expected,
                                     consumer_expected + refetched, desc_size)) begin
@@ -2727,7 +2901,8 @@ module tb_ldg_top;
       end
 
       if (aborting && abort_done) stop = 1'b1;
-      if (!aborting && epoch_complete() && (next == null || next.kind == "start")) stop = 1'b1;
+      if (!aborting && epoch_complete() && !repeat_due() && (next == null || next.kind == "start"))
+        stop = 1'b1;
       if (!aborting && !fired && epoch_complete() && next != null && next.kind != "start" &&
           !(next.at_event inside {"idle", "cycle"})) begin
         fail($sformatf("epoch %0d completed before its %s trigger", e, next.kind));
@@ -2751,6 +2926,7 @@ module tb_ldg_top;
     bit expected;
     reg_read(REG_IRQ_STATUS, status);
     note_timeout_irq(status);
+    note_error_bit(status[IRQ_ERROR], cycle - 1);
     expected = 1'b0;
     foreach (epochs[e]) begin
       for (int s = 0; s < NUM_STREAMS; s++) if (epochs[e].timeouts[s].size() > 0) expected = 1'b1;
@@ -2782,6 +2958,10 @@ module tb_ldg_top;
       @(negedge clk_i);
     end
     if (!epoch_complete()) fail("outputs or records missing at the end");
+    if (repeat_due()) begin
+      fail($sformatf("no second record for rejected descriptor %0d left under DESC_CONS",
+                     repeat_record.index));
+    end
     check_timeout_irq();
     if (late_records.size() > 0) begin
       fail($sformatf("%0d status-0 records of complete jobs never written after an abort",
@@ -2792,8 +2972,8 @@ module tb_ldg_top;
       fail($sformatf(
            "model: %0d of the %0d records named by the case found", case_records_found, named));
     end
-    if (pending_error_code.size() != 0) begin
-      fail($sformatf("%0d error records without an ERROR interrupt", pending_error_code.size()));
+    if (pending_errors.size() != 0) begin
+      fail($sformatf("%0d error records without an ERROR interrupt", pending_errors.size()));
     end
     reg_expect(REG_JOBS_DONE, records_written, "JOBS_DONE");
     reg_expect(REG_CPL_PROD, records_written % cpl_size, "CPL_PROD");
@@ -2977,6 +3157,7 @@ module tb_ldg_top;
     repeat_armed = 1'b0;
     rejection_repeats = 0;
     restart_edge = -1;
+    moved_rejection = -1;
     channel_gate_live = 1'b0;
     channel_gate_hold = 1'b0;
     rx_stall_run = 0;
