@@ -2541,6 +2541,20 @@ def soak_case(name):
     knobs.update(axi_subordinate_knobs(rng_of(name + "/axi")))
     if epoch_count == 1 and errors_allowed and rng.integers(0, 4) == 0:
         knobs["read_error_index" if rng.integers(0, 2) else "write_error_record"] = 0  # placed below
+
+    # More record write errors, often with the next descriptor rejected behind the failed record
+    # and with polled interrupts. The RESTART for the write error then clears the rejection's
+    # halt, so the descriptor is read and rejected again, and two ERRORs can fall in one poll.
+    # These draws have a seed of their own, so cases that take none keep their stimulus.
+    pairing = rng_of(name + "/pair")
+    pair_rejection = False
+    if epoch_count == 1 and errors_allowed and "read_error_index" not in knobs:
+        if "write_error_record" not in knobs and pairing.integers(0, 4) == 0:
+            knobs["write_error_record"] = 0
+        if "write_error_record" in knobs and pairing.integers(0, 4) != 0:
+            pair_rejection = True
+            if pairing.integers(0, 2) == 0:
+                knobs["irq_poll"] = 1
     result = new_case(name, "soak", **knobs)
     desc_size = knobs["desc_size"]
     split = knobs.get("split", 144)
@@ -2622,6 +2636,13 @@ def soak_case(name):
             result.knobs["read_error_index"] = jobs[int(rng.integers(0, len(jobs)))].index
         if "write_error_record" in result.knobs:
             result.knobs["write_error_record"] = int(rng.integers(0, len(jobs)))
+            behind = result.knobs["write_error_record"] + 1
+            if pair_rejection and behind < len(jobs) < desc_size and not malformed(jobs[behind]):
+                fields = MALFORMED[int(pairing.integers(0, len(MALFORMED) - 1))]
+                for key, value in fields.items():
+                    setattr(jobs[behind], key, value)
+                if behind in damaged:
+                    damaged.remove(behind)
 
         # Abort or reset at a random point of this epoch, placed on the next one
         target = None
