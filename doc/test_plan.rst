@@ -342,6 +342,14 @@ the ring is halted on the rejection, it moves DESC_CONS past the descriptor
 and writes RESTART as usual. Each such read adds one allowed repeat to the
 fetch order.
 
+The read again can come before software has read STATUS for the first
+record. HALTED is then already set by the second rejection, so software
+moves DESC_CONS past the descriptor at once, and the second record is still
+owed, because the rejection was made before the move. The second record is
+owed as soon as a RESTART has come more than three cycles after the
+rejected read with DESC_CONS still on the descriptor, so the case does not
+end before it is written, and a case whose second record never comes fails.
+
 Two top-level cases cut a read by an abort instead. In ``abort_desc_fetch``
 the read is that of the next epoch's first descriptor, posted early. In
 ``abort_own_desc_fetch`` ABORT is written one cycle after the read of the
@@ -428,6 +436,23 @@ cycles old (the four cycles of the interface specification and two for the
 APB access), and it must not be set when no response has come since that
 clear. When ERROR is read for a record (a rejected descriptor or a record
 write with an error response), the same read must show JOB_DONE.
+
+One ERROR bit stands for every error record raised before the W1C write
+that clears it, so a poll can find two of them behind one bit, for example a
+record write error and the record of the rejected descriptor behind it, or
+the two records of a descriptor rejected twice. The testbench takes every
+error record whose ERROR was certainly raised before the W1C write (its
+write response at least six cycles earlier, as for JOB_DONE). A record
+whose response came within those six cycles may have raised ERROR on either
+side of the write, so it is kept until a later read shows ERROR set, or
+shows it clear after the record's ERROR was certainly raised. A read that
+shows ERROR with no error record written before it fails, and so does a read
+that shows it clear after an error record that no W1C write can have
+cleared. ERROR_INFO must name an error record raised before the read, and
+no earlier one than the last that was certainly raised. HALTED may be clear
+only when the halt of every record taken came before the last RESTART.
+Otherwise software moves DESC_CONS past the latest rejected descriptor
+among them and writes RESTART once.
 
 The cycles field of every record with status 0 is compared with the
 testbench's own count at the ports. The model replays the ingress rules and
@@ -1134,6 +1159,11 @@ These are drawn as knobs:
   so the ring index wraps to 0;
 * a completion consumer held back, polled interrupts with any ring size, a
   random bit order, rejected descriptors and AXI4 error responses;
+* a record write error in about one case in twenty, and in three of four
+  of them the next descriptor of the epoch, where there is one, made
+  malformed so that it is rejected behind the failed record, half of these
+  with polled interrupts. These draws have a seed of their own, so the
+  other cases keep their stimulus;
 * the memory's behaviour (``axi_subordinate_knobs``), in cases with and
   without aborts, from a seed of its own taken from the case name, so that
   the other draws of a soak case do not depend on it.
@@ -1157,6 +1187,22 @@ instead, these jobs are dropped with the rest of it.
 In a polled case a poll whose 64-cycle tick is taken by a descriptor post
 is made as soon as the post ends, so a descriptor that waits for ring room
 does not hold back the polls that free it.
+
+Error records that meet are reached by a few seeds. In ``soak_525`` a
+record write error and the record of the descriptor rejected behind it fall
+into one 64-cycle poll, and software takes both with one ERROR read
+(Interrupts, error records and the cycle count). In ``soak_244``,
+``soak_658`` and ``soak_932`` the RESTART for a record write error leaves
+DESC_CONS on the rejected descriptor, and the block reads it again before
+software has read STATUS for its first record. The testbench logs both
+events (``error records taken by one ERROR read`` and ``read again before
+STATUS was read``), so a changed generator can be checked for them with
+grep. In all, 13 of the thousand cases see a descriptor rejected twice, but
+none puts the two records of one descriptor into a single poll.
+
+``soak_000`` to ``soak_999`` pass on commit 508d923, run as one
+``make soak SOAK_FIRST=0 SOAK_CASES=1000 SOAK_JOBS=2`` in 1,234 s of wall
+time with the simulator already built.
 
 Some corners are left out by the generator, because the testbench cannot
 run them:
