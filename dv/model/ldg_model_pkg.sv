@@ -151,8 +151,9 @@ package ldg_model_pkg;
     bit upper = 1'b0;
 
     // Input timeouts: the stream's current job loses its input at the timeout before the beat at
-    // each position (a position may be the stream's length). The case places them where its
-    // sources go idle for longer than INPUT_TIMEOUT.
+    // each position (a position may be the stream's length). The case places them where the job
+    // takes no beat for longer than INPUT_TIMEOUT with TREADY high, whether the port is idle or
+    // drops beats of a cancelled tag.
     int timeouts[NUM_STREAMS][$];
     string unused_timeouts[$];
     // The run is aborted, so a stream may end inside a job. The rest of that job is zero-filled

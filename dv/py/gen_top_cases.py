@@ -2278,25 +2278,20 @@ def timeout_lowered_above_count(name):
 @case()
 def timeout_lowered_below_count(name):
     """INPUT_TIMEOUT 3,000, and job 0's received vectors held for 1,300 cycles before its last RE.
-    About 1,000 cycles into the gap INPUT_TIMEOUT is written to 500, below the count reached. The
-    interface specification does not say whether that ends the job at once, so the last RE is
-    zero, which makes both outcomes give the same outputs and records apart from job 0's flag
-    bit 5, and the gap ends within 300 cycles of the write, before job 1 could time out while it
-    waits. Job 1 is then cut by a gap of 800 cycles, because its count starts under the new
-    value."""
+    About 1,000 cycles into the gap INPUT_TIMEOUT is written to 500, below the count reached, which
+    ends job 0's input at once: the last RE is zero-filled with flag bit 5. The gap ends 300 cycles
+    after the write, so job 1 takes its first beat well before its own count reaches 500. A gap of
+    800 cycles then cuts job 1, because its count runs under the new value, and job 2 waits behind
+    it for the beats of job 1 that come later."""
     result = new_case(name, "ci", input_timeout=3000)
     rng = rng_of(name)
-    epoch = Epoch()
-    first = uplink_small(rng, 0)
-    last = first.subcarriers - 1
-    first.rx[-1][last] = np.zeros(MAX_ANT, dtype=complex)
-    first.rx_exp[-1][last] = 0
-    epoch.add(first, rng)
-    epoch.add(uplink_small(rng, 1, first_bundle=6), rng)
+    epoch = two_uplink_epoch(rng)
+    epoch.add(uplink_small(rng, 2, first_bundle=10), rng)
+    first = epoch.jobs[0]
     cut = 2 * first.re_count - 2
-    epoch.open_timeouts = {"rx": [cut]}
-    epoch.timeouts = {"rx": [2 * first.re_count + 5]}
-    epoch.pauses = [("rx", cut, 1300, -1), ("rx", 2 * first.re_count + 5, 800, -1)]
+    second_cut = 2 * first.re_count + 5
+    epoch.timeouts = {"rx": [cut, second_cut]}
+    epoch.pauses = [("rx", cut, 1300, -1), ("rx", second_cut, 800, -1)]
     epoch.timeout_writes = [("rx", cut, 1000, -1, 500)]
     result.epochs.append(epoch)
     return result
@@ -2304,16 +2299,19 @@ def timeout_lowered_below_count(name):
 
 @case()
 def timeout_zeroed_mid_count(name):
-    """INPUT_TIMEOUT 1,000, job 0's received vectors held for 3,000 cycles inside RE 4 and
-    INPUT_TIMEOUT written to 0 about 500 cycles into the gap, so nothing ends job 0. INPUT_TIMEOUT
-    is written to 600 about 100 cycles into a gap of 900 inside job 1, which that gap must then
-    cut whatever the count held while the timeout was off."""
+    """INPUT_TIMEOUT 1,000, and job 0's received vectors held for 2,200 cycles inside RE 4.
+    INPUT_TIMEOUT is written to 0 about 800 cycles into the gap and back to 1,000 about 1,500
+    cycles into it. The count stays at zero while the timeout is off and starts afresh at the
+    second write, so it is 700 when the gap ends and job 0 is not cut. A count held at 800 over
+    the off time would cut it 200 cycles after the second write, and a count that ran on would
+    cut it at once. A gap of 1,300 cycles inside job 1 is then cut, and job 2 waits behind it."""
     result = new_case(name, "ci", input_timeout=1000)
     rng = rng_of(name)
     epoch = two_uplink_epoch(rng)
+    epoch.add(uplink_small(rng, 2, first_bundle=10), rng)
     epoch.timeouts = {"rx": [25]}
-    epoch.pauses = [("rx", 9, 3000, -1), ("rx", 25, 900, -1)]
-    epoch.timeout_writes = [("rx", 9, 500, -1, 0), ("rx", 25, 100, -1, 600)]
+    epoch.pauses = [("rx", 9, 2200, -1), ("rx", 25, 1300, -1)]
+    epoch.timeout_writes = [("rx", 9, 800, -1, 0), ("rx", 9, 1500, -1, 1000)]
     result.epochs.append(epoch)
     return result
 
@@ -2356,46 +2354,39 @@ def timeout_reset_after_cut(name):
     return timeout_reset_case(name, TIMEOUT + 20, True)
 
 
-def zero_uplink(rng, index, **fields):
-    """uplink_small with every received vector zero, so a job zero-filled from its first beat on
-    gives the same outputs as one that took its beats"""
-    job = uplink_small(rng, index, **fields)
-    for symbol in range(job.symbols):
-        for subcarrier in range(job.subcarriers):
-            job.rx[symbol][subcarrier] = np.zeros(MAX_ANT, dtype=complex)
-            job.rx_exp[symbol][subcarrier] = 0
-    return job
-
-
 @case()
 def timeout_abort_leftover(name):
-    """Jobs 0 and 1 have 320 and 400 received-vector beats, and the abort comes 100 cycles after job
-    0's 20th beat, with the rest held at the source. After ABORT_DONE the 700 left-over beats, job 1's
-    start beat among them, reach the port ahead of job 2's and are dropped one a cycle while job 2
-    waits for its first beat, longer than INPUT_TIMEOUT 600. The interface specification does not
-    say whether those cycles count while the job would take a beat anyway, so job 2's vectors are
-    zero and it is the last job on the stream: a cut before its first beat then changes nothing
-    but flag bit 5. Job 1's start beat, of a cancelled tag, must be dropped without a tag error."""
+    """Jobs 0 and 1 have 320 and 560 received-vector beats, and the abort comes 100 cycles after job
+    0's 20th beat, with the rest held at the source. The 860 left-over beats, job 1's start beat
+    among them, are released 20 cycles after job 2's descriptor read and dropped one a cycle ahead
+    of job 2's beats. Job 2 could take a beat in each of those cycles, so they count toward its
+    timeout: INPUT_TIMEOUT 600 zero-fills job 2 with flag bit 5 about 280 cycles before the drop
+    ends. Job 3 then waits behind it, drops the rest and job 2's beats, and counts one tag error
+    for job 2's late start beat. Job 1's start beat, of a cancelled tag, counts none."""
     result = new_case(name, "ci", input_timeout=TIMEOUT, rx_gap=0)
     rng = rng_of(name)
     before = Epoch()
     before.add(uplink(rng, 0, layers=2, iterations=1, bundle_size=10, bundle_count=4, symbols=4), rng)
-    before.add(uplink(rng, 1, layers=1, iterations=1, bundle_size=10, bundle_count=4, symbols=5, first_bundle=4),
+    before.add(uplink(rng, 1, layers=1, iterations=1, bundle_size=10, bundle_count=4, symbols=7, first_bundle=4),
                rng)
-    before.pauses = [("rx", 20, 100 * TIMEOUT, -1)]
-    after = Epoch(kind="abort", at=("in", STREAM_INDEX["rx"], 0, 20, 100))
-    after.add(zero_uplink(rng, 2, first_bundle=0), rng)
-    after.open_timeouts = {"rx": [0]}
+    kept = 20
+    before.pauses = [("rx", kept, 100 * TIMEOUT, -1)]
+    after = Epoch(kind="abort", at=("in", STREAM_INDEX["rx"], 0, kept, 100))
+    after.add(uplink_small(rng, 2, first_bundle=0), rng)
+    after.add(uplink_small(rng, 3, first_bundle=8), rng)
+    leftover = len(before.beats["rx"]) - kept
+    after.pauses = [("rx", -leftover, 20, 0)]
+    after.timeouts = {"rx": [0]}
     result.epochs += [before, after]
     return result
 
 
-def cancelled_timeout_case(name, rejected_res, before, after, last_zero):
-    """Uplink job 0, a rejected descriptor 1 (K = 0) whose received vectors are sent, and job 2
-    fetched after RESTART, with job 3 behind it unless job 2 is the last job, whose vectors are
-    then zero. The rejected job's beats wait until `before` cycles after job 2's descriptor read
-    and are dropped one a cycle while job 2 waits for its first beat, which comes `after` cycles
-    behind them."""
+def cancelled_timeout_case(name, rejected_res, before, after):
+    """Uplink job 0, a rejected descriptor 1 (K = 0) whose received vectors are sent, and jobs 2
+    and 3 fetched after RESTART. The rejected job's beats wait until `before` cycles after job 2's
+    descriptor read and are dropped one a cycle while job 2 waits for its first beat, which comes
+    `after` cycles behind them. Job 2 is cut by the timeout before that beat, so the beat is a
+    wrong-tag beat of job 3."""
     result = new_case(name, "ci", input_timeout=TIMEOUT, rx_gap=0, irq_recheck=1)
     rng = rng_of(name)
     epoch = Epoch()
@@ -2404,38 +2395,31 @@ def cancelled_timeout_case(name, rejected_res, before, after, last_zero):
     rejected = uplink(rng, 1, layers=1, iterations=1, bundle_size=5, bundle_count=rejected_res // 40, symbols=8,
                       first_bundle=4, raw_iterations=0)
     epoch.add(rejected, rng)
-    if last_zero:
-        epoch.add(zero_uplink(rng, 2, first_bundle=6), rng)
-    else:
-        epoch.add(uplink_small(rng, 2, first_bundle=6), rng)
-        epoch.add(uplink_small(rng, 3, first_bundle=10), rng)
+    epoch.add(uplink_small(rng, 2, first_bundle=6), rng)
+    epoch.add(uplink_small(rng, 3, first_bundle=10), rng)
     start = 2 * first.re_count
     resume = start + 2 * rejected.re_count
     epoch.pauses = [("rx", start, before, 2)]
     if after > 0:
         epoch.pauses.append(("rx", resume, after, -1))
+    epoch.timeouts = {"rx": [resume]}
     result.epochs.append(epoch)
-    return result, resume
+    return result
 
 
 @case()
 def timeout_cancelled_leftover(name):
     """The rejected job's 800 beats come 20 cycles after job 2's descriptor read and job 2's own
-    beats right behind them. As in timeout_abort_leftover, whether the drop counts is left open,
-    so job 2 is the last job and its vectors are zero."""
-    result, resume = cancelled_timeout_case(name, 400, 20, 0, True)
-    result.epochs[0].open_timeouts = {"rx": [resume]}
-    return result
+    beats right behind them. The drop counts toward job 2's timeout, which cuts it about 220
+    cycles before the drop ends."""
+    return cancelled_timeout_case(name, 400, 20, 0)
 
 
 @case()
 def timeout_cancelled_count_held(name):
-    """400 idle cycles before the rejected job's 80 beats and 400 after them. Counted with the drop
-    or not, the count passes 600 in the second gap, because the drop never restarts it. Job 2 is
-    zero-filled with flag bit 5, and its late first beat is a wrong-tag beat of job 3."""
-    result, resume = cancelled_timeout_case(name, 40, 400, 400, False)
-    result.epochs[0].timeouts = {"rx": [resume]}
-    return result
+    """400 idle cycles before the rejected job's 80 beats and 400 after them. The drop neither
+    holds nor restarts the count, which reaches 600 about 120 cycles into the second gap."""
+    return cancelled_timeout_case(name, 40, 400, 400)
 
 
 @case()

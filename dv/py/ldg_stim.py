@@ -392,13 +392,11 @@ class Epoch:
     carry: dict = field(default_factory=dict)
     # Input timeouts expected before beat positions of a stream, and idle gaps before beats as
     # (stream, position, cycles, reference): reference -1 counts from the beat before, n from the
-    # end of the epoch's n-th descriptor read
+    # end of the epoch's n-th descriptor read. A negative position counts back into the beats that
+    # an aborted epoch left at the port.
     timeouts: dict = field(default_factory=dict)
     pauses: list = field(default_factory=list)
-    # Timeouts that the interface specification leaves open, which the case must make invisible
-    # in every output and record field but flag bit 5, and INPUT_TIMEOUT writes placed as the
-    # gaps are, as (stream, position, cycles, reference, value)
-    open_timeouts: dict = field(default_factory=dict)
+    # INPUT_TIMEOUT writes placed as the gaps are, as (stream, position, cycles, reference, value)
     timeout_writes: list = field(default_factory=list)
 
     def add(self, job, rng, send=True):
@@ -445,9 +443,6 @@ class Case:
                         out.write(f"timeout {stream} {position}\n")
                 for stream, position, cycles, reference in sorted(epoch.pauses):
                     out.write(f"pause {stream} {position} {cycles} {reference}\n")
-                for stream, positions in epoch.open_timeouts.items():
-                    for position in positions:
-                        out.write(f"open_timeout {stream} {position}\n")
                 for stream, position, cycles, reference, value in epoch.timeout_writes:
                     out.write(f"timeout_write {stream} {position} {cycles} {reference} {value}\n")
                 for job in epoch.jobs:

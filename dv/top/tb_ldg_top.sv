@@ -51,9 +51,6 @@ module tb_ldg_top;
     int pause_position[NUM_STREAMS][$];
     int pause_cycles[NUM_STREAMS][$];
     int pause_ref[NUM_STREAMS][$];
-    // Timeouts that the interface specification leaves open. The case must make them change
-    // nothing but flag bit 5, which the run with them is checked against.
-    int open_timeouts[NUM_STREAMS][$];
     // INPUT_TIMEOUT writes, each placed as a gap is and made in the order of the case file
     int write_stream[$];
     int write_position[$];
@@ -308,12 +305,6 @@ module tb_ldg_top;
           epoch.pause_position[stream].push_back(index);
           epoch.pause_cycles[stream].push_back(value);
           epoch.pause_ref[stream].push_back(job);
-        end
-        "open_timeout": begin
-          rc = $fscanf(fd, "%s %d", name, value);
-          if (rc != 2 || epoch == null) $fatal(1, "bad open_timeout line in %s", path);
-          stream = (name == "rx") ? STREAM_RX : (name == "chan") ? STREAM_CHAN : STREAM_SYM;
-          epoch.open_timeouts[stream].push_back(value);
         end
         "timeout_write": begin
           rc = $fscanf(fd, "%s %d %d %d %d", name, index, value, reference, written);
@@ -1102,11 +1093,6 @@ module tb_ldg_top;
     record_t seen_masked;
     seen_masked = seen;
     seen_masked.cycles = expected.cycles;
-    if (open_flag_jobs.exists(int'(expected.index))) begin
-      seen_masked.flags[FLAG_INPUT_TIMEOUT] = expected.flags[FLAG_INPUT_TIMEOUT];
-      $display("job %0d: flag bit 5 left open, the record has %0d", expected.index,
-               seen.flags[FLAG_INPUT_TIMEOUT]);
-    end
     if (seen_masked != expected) begin
       fail($sformatf("record of job %0d differs", expected.index));
       if (seen.index != expected.index)
@@ -1946,102 +1932,36 @@ module tb_ldg_top;
     end
   endfunction
 
-  // Descriptors, beats and timeouts of an epoch, with or without its open timeouts
-  function automatic void load_model(replayed_model target, epoch_data epoch, bit with_open);
-    target.split = knob("split", SPLIT_RESET);
-    target.num_bundles = CFG.num_bundles;
-    target.max_antennas = CFG.max_antennas;
-    target.cancelled = cancelled_carry;
-    foreach (epochs[e]) begin
-      if (epochs[e] == epoch && e + 1 < epochs.size()) target.open_end = is_abort(epochs[e+1]);
-    end
-    foreach (epoch.descs[n]) begin
-      target.bit_order = (have_bit_order && n >= knob("bit_order_from", 0)) ? bit_order :
-          reset_bit_order();
-      target.add_descriptor(epoch.desc_index[n], epoch.descs[n], epoch.desc_index[n] == knob(
-                            "read_error_index", -1));
-    end
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      foreach (epoch.waiting[s][n]) target.add_beat(s, epoch.waiting[s][n]);
-      foreach (epoch.beats[s][n]) target.add_beat(s, epoch.beats[s][n]);
-      target.timeouts[s].delete();
-      foreach (epoch.timeouts[s][n]) begin
-        target.timeouts[s].push_back(epoch.carry[s] + epoch.timeouts[s][n]);
-      end
-      if (with_open) begin
-        foreach (epoch.open_timeouts[s][n]) begin
-          target.timeouts[s].push_back(epoch.carry[s] + epoch.open_timeouts[s][n]);
-        end
-      end
-    end
-  endfunction
-
-  function automatic bit same_beat(out_beat_t a, out_beat_t b);
-    return a.data === b.data && a.keep === b.keep && a.user === b.user && a.last === b.last &&
-        a.job == b.job && a.re == b.re;
-  endfunction
-
-  // Jobs whose flag bit 5 an open timeout decides, by descriptor index. The run of the model
-  // with the open timeouts must give the same beats and records apart from that bit, or the
-  // case does not hide the open point.
-  bit open_flag_jobs[int];
-
-  function automatic void check_open_timeouts(epoch_data epoch);
-    replayed_model other;
-    bit any;
-    record_t masked;
-    any = 1'b0;
-    for (int s = 0; s < NUM_STREAMS; s++) if (epoch.open_timeouts[s].size() > 0) any = 1'b1;
-    if (!any) return;
-    other = new();
-    load_model(other, epoch, 1'b1);
-    other.run();
-    foreach (other.unused_timeouts[n]) begin
-      fail($sformatf("model with the open timeouts: %s", other.unused_timeouts[n]));
-    end
-    if (other.llr.size() != model.llr.size() || other.pre.size() != model.pre.size() ||
-        other.records.size() != model.records.size()) begin
-      fail("model: the open timeouts change the number of output beats or records");
-      return;
-    end
-    foreach (model.llr[n]) begin
-      if (!same_beat(model.llr[n], other.llr[n]))
-        fail($sformatf("model: the open timeouts change LLR beat %0d", n));
-    end
-    foreach (model.pre[n]) begin
-      if (!same_beat(model.pre[n], other.pre[n]))
-        fail($sformatf("model: the open timeouts change precoded beat %0d", n));
-    end
-    foreach (model.records[n]) begin
-      masked = other.records[n];
-      masked.flags[FLAG_INPUT_TIMEOUT] = model.records[n].flags[FLAG_INPUT_TIMEOUT];
-      if (masked != model.records[n]) begin
-        fail($sformatf(
-             "model: the open timeouts change the record of job %0d beyond flag bit 5",
-             model.records[n].index
-             ));
-      end
-      if (masked.flags != other.records[n].flags) begin
-        open_flag_jobs[int'(model.records[n].index)] = 1'b1;
-        $display("model: flag bit 5 of job %0d is left open", model.records[n].index);
-      end
-    end
-  endfunction
-
   function automatic void build_model(epoch_data epoch);
     record_t counts;
+    model = new();
+    model.split = knob("split", SPLIT_RESET);
+    model.num_bundles = CFG.num_bundles;
+    model.max_antennas = CFG.max_antennas;
+    model.cancelled = cancelled_carry;
+    foreach (epochs[e]) begin
+      if (epochs[e] == epoch && e + 1 < epochs.size()) model.open_end = is_abort(epochs[e+1]);
+    end
+    foreach (epoch.descs[n]) begin
+      model.bit_order = (have_bit_order && n >= knob("bit_order_from", 0)) ? bit_order :
+          reset_bit_order();
+      model.add_descriptor(epoch.desc_index[n], epoch.descs[n], epoch.desc_index[n] == knob(
+                           "read_error_index", -1));
+    end
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (epoch.waiting[s].size() != epoch.carry[s]) begin
         fail($sformatf("stream %0d: %0d beats carried, %0d known", s, epoch.carry[s],
                        epoch.waiting[s].size()));
       end
+      foreach (epoch.waiting[s][n]) model.add_beat(s, epoch.waiting[s][n]);
+      foreach (epoch.beats[s][n]) model.add_beat(s, epoch.beats[s][n]);
+      model.timeouts[s].delete();
+      foreach (epoch.timeouts[s][n]) begin
+        model.timeouts[s].push_back(epoch.carry[s] + epoch.timeouts[s][n]);
+      end
     end
-    model = new();
-    load_model(model, epoch, 1'b0);
     model.run();
     foreach (model.unused_timeouts[n]) fail($sformatf("model: %s", model.unused_timeouts[n]));
-    open_flag_jobs.delete();
-    check_open_timeouts(epoch);
     check_case_records();
     check_carried(epoch);
 
@@ -2881,18 +2801,13 @@ module tb_ldg_top;
   task automatic check_timeout_irq();
     logic [31:0] status;
     bit expected;
-    bit open;
     reg_read(REG_IRQ_STATUS, status);
     note_timeout_irq(status);
     expected = 1'b0;
-    open = 1'b0;
     foreach (epochs[e]) begin
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (epochs[e].timeouts[s].size() > 0) expected = 1'b1;
-        if (epochs[e].open_timeouts[s].size() > 0) open = 1'b1;
-      end
+      for (int s = 0; s < NUM_STREAMS; s++) if (epochs[e].timeouts[s].size() > 0) expected = 1'b1;
     end
-    if (timeout_irq_seen != expected && !(open && !expected)) begin
+    if (timeout_irq_seen != expected) begin
       fail($sformatf("IRQ_STATUS.INPUT_TIMEOUT %s", expected ?
                      "never set, the case ends an input by the timeout" :
                      "set with no input timeout in the case"));
