@@ -699,14 +699,12 @@ accepted, a few cycles after its read ends, so a gap counted from the read
 is a little longer than the idle count it gives.
 
 A case can write INPUT_TIMEOUT at a time placed in the same way as a gap.
-Where the interface specification leaves open whether a timeout happens,
-the case names that timeout as open and hides its outcome, for example
-with zero data in everything the timeout would zero-fill. The testbench
-then runs the model with and without the open timeouts and fails the case
-if the two runs differ in any output beat or in any record field other
-than flag bit 5. That bit is not checked for the jobs concerned, and
-IRQ_STATUS bit 3 is checked only when the case also expects a timeout of
-its own. Each run of such a case prints the bit that the block wrote.
+A gap can also hold the beats that an aborted epoch left at a port, named
+by a negative position counted back from the next epoch's first beat, so
+that their drop starts a known number of cycles after a descriptor read.
+The idle count runs through such a drop while a job waits for its first
+beat, and a timeout that falls inside it is named before that job's first
+beat, which gives the same outcome.
 
 .. list-table::
    :header-rows: 1
@@ -774,19 +772,22 @@ its own. Each run of such a case prints the bit that the block wrote.
        whole
    * - ``timeout_lowered_below_count``
      - INPUT_TIMEOUT 3,000. Job 0's vectors are held for 1,300 cycles ahead
-       of its last RE, whose data are zero, and INPUT_TIMEOUT is written to
-       500 about 1,000 cycles into the gap. Job 1 has a gap of 800 cycles
-     - whether job 0 ends at the write is open, so its flag bit 5 is not
-       checked, and the gap ends 300 cycles after the write, before job 1
-       could time out while it waits. Everything else is exact either way,
-       and job 1 is cut at its gap
+       of its last RE, and INPUT_TIMEOUT is written to 500 about 1,000
+       cycles into the gap. Job 1 has a gap of 800 cycles inside RE 2, and
+       job 2 follows
+     - job 0 ends at the write, with its last RE zero-filled and flag
+       bit 5. Its two late beats are dropped while job 1 waits, which takes
+       its first beat about 300 cycles after the cut. Job 1 is cut at its
+       gap with one framing error, and job 2 runs whole
    * - ``timeout_zeroed_mid_count``
-     - INPUT_TIMEOUT 1,000. Job 0's vectors are held for 3,000 cycles inside
-       RE 4, with INPUT_TIMEOUT written to 0 about 500 cycles into the gap.
-       INPUT_TIMEOUT is written to 600 about 100 cycles into a gap of 900
-       cycles inside job 1
-     - job 0 is not cut. Job 1 is cut at its gap, whatever the count held
-       while the timeout was off
+     - INPUT_TIMEOUT 1,000. Job 0's vectors are held for 2,200 cycles inside
+       RE 4, with INPUT_TIMEOUT written to 0 about 800 cycles into the gap
+       and back to 1,000 about 1,500 cycles into it. Job 1 has a gap of
+       1,300 cycles inside RE 4, and job 2 follows
+     - job 0 is not cut, because the count starts afresh at the second
+       write and is 700 when the gap ends. A count held over the off time
+       would cut it 200 cycles after that write, and one that ran on would
+       cut it at once. Job 1 is cut at its gap, and job 2 runs whole
    * - ``timeout_reset_mid_count``
      - INPUT_TIMEOUT 600. Uplink job 0's vectors are held after the first
        beat of RE 4 and downlink job 1's first layer symbol is held, and the
@@ -802,26 +803,29 @@ its own. Each run of such a case prints the bit that the block wrote.
      - IRQ_STATUS read just before the reset shows INPUT_TIMEOUT. Nothing is
        cut after the reset
    * - ``timeout_abort_leftover``
-     - INPUT_TIMEOUT 600. Jobs 0 and 1, with 320 and 400 received-vector
+     - INPUT_TIMEOUT 600. Jobs 0 and 1, with 320 and 560 received-vector
        beats, are aborted 100 cycles after job 0's 20th beat with the rest
-       held at the source, so 700 left-over beats, job 1's start beat among
-       them, reach the port after ABORT_DONE ahead of job 2's and are
-       dropped one a cycle. Job 2 is the last job, with zero vectors
-     - the left-over beats never become data and job 1's start beat counts
-       no tag error. Whether job 2 counts the cycles of the drop is open,
-       so its flag bit 5 is not checked
+       held at the source. The 860 left-over beats, job 1's start beat
+       among them, are released 20 cycles after job 2's descriptor read
+       and dropped one a cycle ahead of job 2's beats, with job 3 behind
+     - the drop counts toward job 2's timeout, which zero-fills job 2 in
+       full with flag bit 5 about 280 cycles before the drop ends. The
+       left-over beats never become data and job 1's start beat counts no
+       tag error. Job 2's late start beat counts one tag error in job 3,
+       which runs whole
    * - ``timeout_cancelled_leftover``
      - INPUT_TIMEOUT 600. A rejected descriptor's 800 received-vector beats
        come 20 cycles after the descriptor read of job 2, which is fetched
-       after RESTART and is the last job, with zero vectors
-     - as above
+       after RESTART, and job 2's beats follow at once, with job 3 behind
+     - as above, with the cut about 220 cycles before the drop ends
    * - ``timeout_cancelled_count_held``
      - INPUT_TIMEOUT 600. 400 idle cycles after job 2's descriptor read, 80
        beats of a rejected descriptor, then 400 idle cycles before job 2's
        first beat, with job 3 behind it
-     - the drop never restarts the count, so counted with the drop or not
-       it passes 600 in the second gap. Job 2 is zero-filled in full with
-       flag bit 5, and its late first beat counts one tag error in job 3
+     - the drop neither holds nor restarts the count, which reaches 600
+       about 120 cycles into the second gap. Job 2 is zero-filled in full
+       with flag bit 5, and its late first beat counts one tag error in
+       job 3
 
 The case's gaps stay at least 100 cycles short of the timeout. Source gaps
 of 10% add a few cycles at most, so the margin is wide. The timeout cases
@@ -829,32 +833,21 @@ that expect a cut fail on an RTL whose ingress has no timeout, because the
 waiting job then never ends and the watchdog stops the case. Beats of an
 ended job that come after the timeout are sent only while the next job of
 the same stream has been accepted, because the specification does not say
-where they wait while no job of their stream is accepted. The two cases
-with an open cut before a last job's first beat are the exception, because
-that job's beats then have no job to go to and the case no longer needs
-them.
+where they wait while no job of their stream is accepted.
 
-Two points of the interface specification are open, and the cases above
-check around them. The first is a value written below the count already
-reached, because the timeout acts "when the count reaches INPUT_TIMEOUT".
-The block ends the job (``timeout_lowered_below_count`` prints flag bit 5
-set). The second is a job that waits for its first beat while beats of an
-aborted job or a cancelled tag are dropped. The count "holds its value
-while TREADY is low, and also while TREADY is raised only to drop a waiting
-beat of an aborted job or a cancelled tag", but that job's TREADY would be
-high anyway. The block counts those cycles and ends job 2 of both
-``timeout_abort_leftover`` and ``timeout_cancelled_leftover`` by the
-timeout during the drop. No top-level case drops such a beat while the
-block holds TREADY low for the job itself, where both readings hold the
-count, because the testbench cannot place a beat inside a stall of the
-block.
+No top-level case drops a left-over beat while the block holds TREADY low
+for the waiting job itself, where the count holds, because the testbench
+cannot place a beat inside a stall of the block.
 
 In the two reset cases the testbench reads IRQ_STATUS just before it
 asserts the reset, because a timeout shortly before a reset leaves no
 record. The eight cases from ``timeout_lowered_above_count`` on are in the
-``ci`` group and pass on the current RTL. Each was also run once against
-faults planted in a copy of the RTL, which are not part of the mutant
-table:
+``ci`` group and pass on the current RTL. They were run against faults
+planted in a copy of the RTL, which are not part of the mutant table. The
+first four rows were run on the cases as they stand. The others were run
+on earlier versions of the cases, in which ``timeout_lowered_below_count``,
+``timeout_zeroed_mid_count`` and the two left-over cases left flag bit 5
+unchecked, and have not been run again:
 
 .. list-table::
    :header-rows: 1
@@ -862,6 +855,16 @@ table:
 
    * - planted fault
      - cases that failed
+   * - INPUT_TIMEOUT compared for equality with the count
+     - ``timeout_lowered_below_count``
+   * - the count held instead of cleared while INPUT_TIMEOUT is zero
+     - ``timeout_zeroed_mid_count``
+   * - the count held while the framer drops a beat of a cancelled tag on
+       its own path
+     - none
+   * - the count held in every cycle in which the framer drops a beat,
+       whatever the reason
+     - none
    * - the idle count restarts when INPUT_TIMEOUT is written
      - ``timeout_lowered_above_count``
    * - the framer takes INPUT_TIMEOUT only when its stream's current job
@@ -885,13 +888,24 @@ table:
      - ``timeout_abort_leftover``, ``timeout_cancelled_leftover``,
        ``timeout_cancelled_count_held``
 
-Three more faults failed none of these cases: the idle count cleared
-neither by the reset nor while its stream has no current job
-(INPUT_TIMEOUT resets to 0, and the count restarts while it is 0), the count not restarted by the timeout's own cut (the end of the
-job's input restarts it too), and a waiting beat of a cancelled tag left to
-the framer's ordinary drop (a beat without a start flag is dropped anyway
-while the job waits for its first beat). The reasons given are readings
-of the framer, not proofs.
+The two faults that hold the count during a drop failed no case. The
+left-over beats have no start flag, and while a job waits for its first
+beat such a beat is presumably taken and discarded by the framer's search
+for a start beat rather than dropped on either path, so neither fault
+holds the count there. They therefore do not model a block that holds the
+count during a left-over drop, which the left-over cases would fail
+because they expect job 2 to be cut. No planted fault has yet shown that.
+No case sends a beat of a cancelled tag inside a job that has taken its
+first beat, so the count across such a beat is not tested.
+
+Three more faults failed none of these cases in their earlier versions:
+the idle count cleared neither by the reset nor while its stream has no
+current job (INPUT_TIMEOUT resets to 0, and the count restarts while it is
+0), the count not restarted by the timeout's own cut (the end of the job's
+input restarts it too), and a waiting beat of a cancelled tag left to the
+framer's ordinary drop (a beat without a start flag is dropped anyway
+while the job waits for its first beat). The reasons given are readings of
+the framer, not proofs.
 
 Ring sizes
 ----------
