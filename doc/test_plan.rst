@@ -827,8 +827,10 @@ beat, which gives the same outcome.
        with flag bit 5, and its late first beat counts one tag error in
        job 3
 
-The case's gaps stay at least 100 cycles short of the timeout. Source gaps
-of 10% add a few cycles at most, so the margin is wide. The timeout cases
+The case's gaps stay at least 100 cycles short of the timeout, and a gap,
+drop or write that is meant to cut leaves at least 200 cycles between the
+count reaching INPUT_TIMEOUT and the next beat the job could take. Source
+gaps of 10% add a few cycles at most, so the margins are wide. The timeout cases
 that expect a cut fail on an RTL whose ingress has no timeout, because the
 waiting job then never ends and the watchdog stops the case. Beats of an
 ended job that come after the timeout are sent only while the next job of
