@@ -846,7 +846,7 @@ asserts the reset, because a timeout shortly before a reset leaves no
 record. The eight cases from ``timeout_lowered_above_count`` on are in the
 ``ci`` group and pass on the current RTL. They were run against faults
 planted in a copy of the RTL, which are not part of the mutant table. The
-first four rows were run on the cases as they stand. The others were run
+first five rows were run on the cases as they stand. The others were run
 on earlier versions of the cases, in which ``timeout_lowered_below_count``,
 ``timeout_zeroed_mid_count`` and the two left-over cases left flag bit 5
 unchecked, and have not been run again:
@@ -867,6 +867,8 @@ unchecked, and have not been run again:
    * - the count held in every cycle in which the framer drops a beat,
        whatever the reason
      - none
+   * - the idle count restarts at every dropped beat of a cancelled tag
+     - ``timeout_abort_leftover``, ``timeout_cancelled_count_held``
    * - the idle count restarts when INPUT_TIMEOUT is written
      - ``timeout_lowered_above_count``
    * - the framer takes INPUT_TIMEOUT only when its stream's current job
@@ -884,8 +886,6 @@ unchecked, and have not been run again:
      - both reset cases, at the first reset from random initial state. From
        zeroed initial state, resets placed a few cycles after the timeout
        did not catch it
-   * - the idle count restarts at every dropped beat of a cancelled tag
-     - ``timeout_cancelled_count_held``
    * - a start beat of a cancelled tag counts a tag error
      - ``timeout_abort_leftover``, ``timeout_cancelled_leftover``,
        ``timeout_cancelled_count_held``
