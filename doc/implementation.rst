@@ -498,20 +498,45 @@ Insertion is the clock insertion delay at WC.
        routing resources, 2,237,866 um of wire) and no setup violation
        after its repair. Core 160,847 um^2 at 45%, with 10 um macro halos
        left and right and 2 um above and below
+   * - channel buffer, 32 bundles, 16 antennas, die sized to its RAM
+       array (``make pnr-chan-buf``, the default)
+     - 33,084 (71,473 um^2), 24 fakeram7_256x256
+     - 59,607 of 59,607, 0
+     - +560.1 / +1,400.4
+     - +11.0 / **-24.6**
+     - 358 to 601
+     - 2 hours 42 minutes, 6 threads, peak 18.7 GB
+     - 78ee367
+     - fails hold at BC by 24.6 ps (total -177.2 ps) at RAM write data.
+       Die 342 x 276 um, 13,021 um^2 of rows, 115,880 instances after
+       routing (16,654 repair buffers)
 
-The channel buffer at 16 antennas was also run on a die sized to its 24
-RAM macros, placed by ``syn/pnr/chan_buf_macros.tcl`` in columns whose pin
-edges face 10 um channels (die 334 x 276 um, 10,850 um^2 of rows for
-5,426 um^2 of synthesized cells, commit 22b4e43). Detailed placement in the
-clock-tree step failed (DPL-0036), because the flow had added 4,791 port
-buffers, 6,484 repair buffers (mostly repeaters on long wires across the
-array) and 1,143 hold buffers. The committed set-up leaves the ports
-unbuffered (they are driven by other routed blocks), widens the channels to
-12 um (13,021 um^2 of rows), lowers the placement density to 0.45 and routes
-signals up to M9. It passed the clock-tree step with hold at -10.9 ps (BC)
-before global routing, and global routing had 3 overflows left when last
-seen. It has not been run to its end. Its detailed router is estimated at
-10.3 to 11.6 GB from 0.60 MB per um^2 of rows measured on the stores.
+The channel buffer at 16 antennas is placed on a die sized to its 24 RAM
+macros. ``syn/pnr/chan_buf_macros.tcl`` places them in column pairs whose
+pin edges face 12 um channels, the die (342 x 276 um) leaves a ring of rows
+about 6 um wide, and the rows (13,021 um^2) hold the cells at density 0.45.
+The ports are left unbuffered, because other routed blocks drive them, and
+signals are routed up to M9 across the array. A first set-up with 10 um
+channels and port buffers (commit 22b4e43) failed detailed placement in the
+clock-tree step (DPL-0036), because 4,791 port buffers, 6,484 repair
+buffers and 1,143 hold buffers filled its 10,850 um^2 of rows.
+
+The committed set-up routes every net with no DRC violation and meets setup
+at both corners, but misses hold at BC by 24.6 ps. The failing paths run
+from the RAM wrapper's write-data registers to the macros' write data. The
+flow builds one clock tree for the registers and one for the macros, and
+at BC the macros' clock arrives about 75 ps after the registers' (360.6 ps
+against 285.1 ps on the worst path), so a path of 101 ps from register clock
+to macro pin meets 50 ps of macro hold 24.6 ps short. The hold repair after
+global routing, with a 20 ps margin, reported its worst endpoint at -4.0 ps
+when it stopped, and the slack fell to -24.6 ps on the extracted wires of
+detailed routing. The stores, where the
+same loss appeared, pass with a 50 ps margin. That margin has not been run
+on the channel buffer. The detailed router peaked at 18.7 GB against an
+estimate of 10.3 to 11.6 GB from the stores' 0.60 MB per um^2 of rows, so
+row area alone does not predict it on a die this full of macro pins.
+Global routing took 45 minutes with no overflow and detailed routing
+1 hour 49 minutes in four iterations (18,797 violations after the first).
 
 The rx queue's RAM reset was connected on commit bdcc2a1, after its routed
 run.
@@ -554,16 +579,13 @@ eight layers, are built once. The channel buffer's check uses the same build
 (``GATES_CHAN_BUF_BLOCK_CELLS``), which keeps the flat netlist of the
 layout build in one piece.
 
-On commit 441be54 the netlist of ``ldg_top`` (1,287,784 cells,
-264,102 um^2, 64 modules) was synthesized by ``make pnr-gates-top`` in
-1 hour 10 minutes at 4.1 GB and split into 35 blocks. The build took
-17 minutes 44 seconds on eight cores with nothing else running, with at
-most 3.4 GB for one Verilator run (the 173,139-cell precoder output block)
-and 6.8 GB in use on the machine. The reset check took 3 minutes
-39 seconds, with the Icarus compile at 13.1 GB and the run at 5.0 GB. That
-netlist predates the record writer's change to offer its first data beat
-with the address and the job engine's corrected abort assertion, so
-``gates_mmse_short`` has not run on a netlist of the current RTL.
+On commit 78ee367 the netlist of ``ldg_top`` (1,297,608 cells, 64 modules)
+was synthesized by ``make pnr-gates-top`` in 1 hour 16 minutes at about
+4.1 GB, beside the channel buffer's layout, and split into 35 blocks. The
+block build, the testbench build, ``gates_mmse_short`` and the reset check
+then took 24 minutes 19 seconds on six shared cores, with at most 3.5 GB
+for one Verilator run (the precoder output block) and 13.2 GB for the
+Icarus compile of the reset check.
 
 .. list-table::
    :header-rows: 1
@@ -576,14 +598,13 @@ with the address and the job engine's corrected abort assertion, so
      - make target
    * - ``ldg_top`` at ``LDG_CFG_GATES``
      - ``gates_mmse_short`` in Verilator
-     - passes in 3.8 seconds, every LLR and the completion record matching
-       the model
-     - 441be54
+     - passes, every LLR and the completion record matching the model
+     - 78ee367
      - ``make pnr-gates-top``
    * - ``ldg_top`` at ``LDG_CFG_GATES``
      - reset from X in Icarus
      - every control output known
-     - 441be54
+     - 78ee367
      - ``make pnr-gates-top``
    * - channel buffer, 32 bundles, 32 antennas
      - channel-buffer testbench in Verilator
@@ -595,12 +616,16 @@ with the address and the job engine's corrected abort assertion, so
      - every control output known
      - 81eba51
      - ``make pnr-gates-chan-buf``
-   * - channel buffer, 32 bundles, 16 antennas, hierarchical, its two
-       submodules built as blocks
+   * - channel buffer, 32 bundles, 16 antennas, netlist of its routed run
      - channel-buffer testbench in Verilator
      - 260 of 260 checks pass
-     - not recorded
-     - ``PNR_CHAN_ANTENNAS=16 make pnr-gates-chan-buf``
+     - 78ee367
+     - ``make pnr-gates-chan-buf``
+   * - channel buffer, 32 bundles, 16 antennas, netlist of its routed run
+     - reset from X in Icarus
+     - every control output known
+     - 78ee367
+     - ``make pnr-gates-chan-buf``
    * - coordinate update, rx queue
      - reset from X in Icarus
      - every control output known

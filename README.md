@@ -21,11 +21,12 @@ subcarrier order for the demapper or the precoder output. The job engine
 reads 64-byte descriptors from a ring in memory and writes a completion
 record for every job.
 
-The block is not released yet. The ID register reads 0x4C440100 (version
-1.0). Every feature of the requirements is built, and every lane part is
-routed clean, but the channel buffer is not routed, `make synth` and the
-gate-level top-level case have not run on the current RTL, and `make ci`
-misses its time target on two cores (Known issues).
+Release 1.0 is not marked. The ID register reads 0x4C440100 (version 1.0).
+Every feature of the requirements is built, every lane part is routed
+clean, and the netlist of the whole block passes its top-level case and
+leaves reset from X. The channel buffer routes with no DRC violation but
+misses hold at the fast corner by 24.6 ps, and `make synth` has not run on
+the current RTL (Known issues).
 
 ## Features
 
@@ -95,13 +96,12 @@ checks each output bit against the model.
 | worst latency, last input beat to last LLR beat, preloaded / shared / disjoint | <= 640 cycles | 543 / 553 / 553 cycles | 3a18831 | `make perf` |
 | uncoded BER gap to float64 at 10^-2, 64 x 8 Rayleigh, 16- and 64-QAM, MMSE and box | <= 0.2 dB | 0.00 dB in all four cases (10,080 REs per point) | 78261eb | `make accuracy` |
 | precoded vectors against the float64 precoder | <= -40 dB | -63.0 dB mean, -53.6 dB worst vector (10,080 vectors) | 05ac45a | `make accuracy` |
-| `make ci` wall time, clean clone, two cores (`taskset -c 0,1`) | about half an hour | 66 min through `.ci/run` (`formal`, `lint` and `elab` 28 min, `test` 22 min (1,290 s, of which `test-top` 999 s), `mutants` and `coverage` 16 min), the other six cores running synthesis | 83a257f | `make ci` |
-| `make ci` wall time, clean clone through `.ci/run`, four cores (`taskset -c 0-3`) in an 8 GB memory group | about half an hour | 22 min beside a layout on the other cores. `formal`, `lint`, `test` (161 cases of group `ci` and 11 of the gates build), `mutants` and `coverage` passed; `elab` was ended by the group's memory limit and passed alone (`make elab`) | 782b1cd | `make ci` |
+| `make ci` wall time, clean clone through `.ci/run`, two cores (`taskset -c 0,1`) | about half an hour | 31 min 23 s (`formal`, `lint` and `elab` 641 s, `test` 675 s, `mutants` and `coverage` 574 s), beside a layout and a gate-level synthesis on the other six cores | 78ee367 | `make ci` |
 | line and branch coverage of `rtl/`, cover points | >= 90% each, every point | 97.0% lines, 98.6% branches, 48 of 48 | 782b1cd | `make coverage` |
 | planted faults | 30, at most two waived | 42 killed, 4 proved equivalent (m018, m053, m054, m055), none waived | 782b1cd | `make mutants` |
 | ordering and channel ownership | proved | by induction (depths 2 and 8) with the abort inactive, bounded with it free (ordering 38, ownership 16, drain 32 and 22) | 3a18831 | `make formal` |
 | progress of an admitted RE | proved within a bound | four stage bounds by induction (depth 2), no end-to-end bound | 3a18831 | `make formal` |
-| random soak | | `soak_900` to `soak_999` pass (`soak_000` to `soak_099`, `soak_928` and the 27 abort cases that wrap the completion ring also passed on 5fa202d, before the input timeout and the new ABORT_DONE rule); the whole 1,000 not run on this RTL | f5f535d | `make soak` |
+| random soak | | `soak_000` to `soak_999` pass, 778 s with `SOAK_JOBS=4` | f97f83d | `make soak` |
 | full design, worst setup at WC before placement | >= 0 ps at 3.0 ns | +910.6 ps top level (dispatcher), +1,277.6 ps lane alone | 604ebac | `make synth` |
 | the same, worst hold at BC | >= 0 ps | passes outside the counted class (register to macro write data, worst -2.3 ps) | 604ebac | `make synth` |
 | ingress and job engine alone, worst setup at WC | >= 0 ps at 3.0 ns | +586.8 ps and +1,366.0 ps | d82dc4f, 5deb123 | `make synth-unit` |
@@ -109,18 +109,17 @@ checks each output bit against the model.
 | rest of the lane | the same | passes, setup +1,373.7 ps, hold +13.1 ps (BC) | 738373b | `make pnr-lane-rest` |
 | fill row and layer tables | the same | passes, setup +1,464.4 ps (WC), hold +19.6 ps (BC) | fcd9e89 | `make pnr-lane-tables` |
 | column, symbol and z stores | the same | passes, setup +855.2 ps (WC), hold +13.9 ps (BC) | cad6720 | `make pnr-lane-stores` |
-| channel buffer, 32 bundles | the same | not routed: at 16 antennas on a die sized to its placed RAM array, detailed placement in the clock-tree step failed with the rows full of port, repair and hold buffers; earlier dies sized by utilization ran out of memory in detailed routing | 22b4e43 | `make pnr-chan-buf` |
-| `ldg_top` netlist at `LDG_CFG_GATES`, case `gates_mmse_short` and reset from X | passes one top-level test, every control output known | passes, every control output known | 441be54 | `make pnr-gates-top` |
-| channel buffer netlist, its testbench and reset from X | every control output known | 260 of 260 checks, every control output known | 81eba51 | `make pnr-gates-chan-buf` |
+| channel buffer, 32 bundles, 16 antennas | the same | misses hold at BC by 24.6 ps (RAM write data); every net routed, no DRC violation, setup +560.1 ps (WC), hold +11.0 ps (WC) | 78ee367 | `make pnr-chan-buf` |
+| `ldg_top` netlist at `LDG_CFG_GATES`, case `gates_mmse_short` and reset from X | passes one top-level test, every control output known | passes, every control output known | 78ee367 | `make pnr-gates-top` |
+| channel buffer netlist at 16 antennas, its testbench and reset from X | every control output known | 260 of 260 checks, every control output known | 78ee367 | `make pnr-gates-chan-buf` |
 | lane parts' netlists, reset from X | every control output known | known in the coordinate update and rx queue, inner product and result path, post-path, layer tables, rest of the lane | 83a257f, 5844d21, 83a257f, fcd9e89, 738373b | `make pnr-gates`, `make pnr-gates-lane-<part>` |
 
 ## Known issues
 
-- `make ci` takes 66 minutes on two cores against the aim of half an hour, because the proofs alone fill both cores for 28 minutes (`formal` 1,660 s, of which `order:progress` 918 s and `order:drain` 788 s). It has not been timed on two cores since `make formal` alone came down to 550 s on two shared cores (commit 04dad12).
 - Bundles of 1 and 2 subcarriers miss 0.31 RE/cycle (0.0817 and 0.1610 preloaded), and 4 subcarriers miss it with streamed slots (0.3048 and 0.3095), because every visit needs its own fill through the channel buffer's one port.
 - Hold before the clock tree misses by up to 2.3 ps at register-file write data (7,243 pins at the top level, 4,096 in the lane), because 50 ps of macro hold meets about 47.7 ps of clock-to-output. `make synth` counts them apart for the layout's hold repair, but no layout of the full design shows it.
-- The channel buffer is not routed. Dies sized by utilization ran out of memory in detailed routing (22.0 GB at 16 antennas, 20.0 GB at 32), and the die sized to its placed RAM array (10,850 um^2 of rows) failed detailed placement in the clock-tree step, because port, repair and hold buffers filled rows sized for the synthesized cells. The committed set-up (no port buffers, 12 um channels, 13,021 um^2 of rows, signals up to M9, estimated router peak 10.3 to 11.6 GB) passed that step but has not been run to its end: global routing had 3 overflows left when last seen, and hold after the clock tree was -10.9 ps at BC at a macro address pin.
-- `make synth` and `make pnr-gates-top` have not run on the current RTL, because the layout runs took the machine's memory. The input timeout (ingress), the ring-size check (registers) and the new ABORT_DONE rule (job engine) came after their commits.
+- The channel buffer misses hold at BC by 24.6 ps (total -177.2 ps) from the RAM wrapper's write-data registers to the macros, because the clock tree reaches the macros about 75 ps after those registers and the hold repair's 20 ps margin was lost on the routed wires. It was run twice on its die sized to the RAM array, and the 50 ps margin that let the stores pass has not been tried on it (Implementation, Place and route).
+- `make synth` has not run on the current RTL, because the channel buffer's layout held the machine's memory. The input timeout (ingress), the ring-size check (registers) and the new ABORT_DONE rule (job engine) came after its commit 604ebac, and the ingress and job engine were timed alone on earlier commits with +586.8 ps and +1,366.0 ps.
 - The context sequencer's check that no RE is pushed during an abort and the quarter tracker's check that an allocation and a use never meet cannot fail on their own, because they restate rules of the admission.
 - A planted fault that counts an aborted job as recorded when its record write starts passes the engine testbench, because ABORT_DONE also waits for an idle record writer (worked out cycle by cycle, not proved).
 - An early ABORT_DONE while ARVALID or AWVALID waits is caught by the engine testbench alone, because the engine's assertion counts a burst as open only from its address handshake.
@@ -144,7 +143,7 @@ checks each output bit against the model.
 - `ldg_cmul`, `ldg_demap_layer`, `ldg_ingress_align`, `ldg_lane_delay` and `ldg_aborted_slots` have no assertions, because the first four are checked bit for bit through the model and the last serves other units' assertions.
 - Planted fault m052 (the LLR formatter's pack keeps one unit past each layer's last) is not in the table, because the extra unit is always zero, so no test at the ports can kill it, and the scoped proof compares keep flags, which differ.
 - The random soak does not reach channel-stream errors in cases that hold each job's received vectors for its channel, foreign start beats or error responses in an epoch that ends in an abort without a reset, the completion ring's 16-bit wrap (CPL_PROD restarts at 0 after a reset), or a tag reused after an abort before a reset, because the model has no timing to tell whether an aborted job's waiting beats were dropped before a descriptor with the same tag was accepted.
-- The soak does not reach a repeated rejection read before software has read STATUS for the first record, or two ERRORs within one 64-cycle poll with polled interrupts, which would fail the case because the software consumes one expected error per poll.
-- The input timeout is not tested with INPUT_TIMEOUT lowered while a count runs, with a reset during a timeout, or against cycles in which TREADY is raised only to drop a beat of an aborted job or a cancelled tag, because the ingress testbench's model cannot see those cycles.
+- The soak puts two ERRORs into one poll only as a record write error with the rejection behind it (`soak_525`), never as the two records of one descriptor rejected twice, because no seed of `soak_000` to `soak_999` times them into one poll.
+- The input timeout is not tested with a left-over beat dropped while the block holds TREADY low for the waiting job, because the top-level testbench cannot place a beat inside the block's own stall, nor with a cancelled-tag beat inside a job that has taken its first beat. Seven planted timeout faults of the Test plan were last run on earlier versions of the timeout cases, because they were not re-run after the cases were tightened.
 - A bundle none of whose columns arrived before its job's channel input ended takes the exponent of the last channel beat taken, which the interface specification does not define. Its columns are zero, so no output depends on it.
 - `ldg_top` builds only with `axi_req_t` and `axi_rsp_t` of the package's field layout, because the descriptor fetch and record writer use those channel types directly.
