@@ -870,11 +870,10 @@ In the two reset cases the testbench reads IRQ_STATUS just before it
 asserts the reset, because a timeout shortly before a reset leaves no
 record. The eight cases from ``timeout_lowered_above_count`` on are in the
 ``ci`` group and pass on the current RTL. They were run against faults
-planted in a copy of the RTL, which are not part of the mutant table. The
-first five rows were run on the cases as they stand. The others were run
-on earlier versions of the cases, in which ``timeout_lowered_below_count``,
-``timeout_zeroed_mid_count`` and the two left-over cases left flag bit 5
-unchecked, and have not been run again:
+planted in a copy of the RTL, which are not part of the mutant table, and
+every row gives the cases that failed as they stand now. A run counts a
+design assertion as a failure, and where only the design's assertion
+caught a fault the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -895,25 +894,35 @@ unchecked, and have not been run again:
    * - the idle count restarts at every dropped beat of a cancelled tag
      - ``timeout_abort_leftover``, ``timeout_cancelled_count_held``
    * - the idle count restarts when INPUT_TIMEOUT is written
-     - ``timeout_lowered_above_count``
+     - ``timeout_lowered_above_count``, ``timeout_lowered_below_count``
    * - the framer takes INPUT_TIMEOUT only when its stream's current job
        changes
-     - ``timeout_lowered_above_count``, ``timeout_zeroed_mid_count``
+     - ``timeout_lowered_above_count``, ``timeout_lowered_below_count``,
+       ``timeout_zeroed_mid_count``
    * - the framer takes INPUT_TIMEOUT only while its stream has no current
        job
      - ``timeout_lowered_above_count``, ``timeout_lowered_below_count``,
        ``timeout_zeroed_mid_count``
    * - INPUT_TIMEOUT keeps its value through a reset
-     - ``timeout_reset_mid_count``, ``timeout_reset_after_cut``, at the
-       reset in mid-run as well as at the first one
+     - all eight, which read INPUT_TIMEOUT after the first reset from
+       random initial state. The two reset cases also fail at the reset in
+       mid-run
    * - the framer's flag that ends a timed-out job keeps its value through a
        reset
-     - both reset cases, at the first reset from random initial state. From
-       zeroed initial state, resets placed a few cycles after the timeout
-       did not catch it
+     - all eight, on the framer's assertion for a one-beat item waiting
+       after the timeout, at the first reset from random initial state. From
+       zeroed initial state both reset cases pass, so only the assertion
+       catches it
    * - a start beat of a cancelled tag counts a tag error
      - ``timeout_abort_leftover``, ``timeout_cancelled_leftover``,
        ``timeout_cancelled_count_held``
+   * - the idle count cleared neither by the reset nor while its stream has
+       no current job
+     - none
+   * - the count not restarted by the timeout's own cut
+     - none
+   * - a waiting beat of a cancelled tag left to the framer's ordinary drop
+     - none
 
 The two faults that hold the count during a drop failed no case. The
 left-over beats have no start flag, and while a job waits for its first
@@ -925,14 +934,13 @@ because they expect job 2 to be cut. No planted fault has yet shown that.
 No case sends a beat of a cancelled tag inside a job that has taken its
 first beat, so the count across such a beat is not tested.
 
-Three more faults failed none of these cases in their earlier versions:
-the idle count cleared neither by the reset nor while its stream has no
-current job (INPUT_TIMEOUT resets to 0, and the count restarts while it is
-0), the count not restarted by the timeout's own cut (the end of the job's
-input restarts it too), and a waiting beat of a cancelled tag left to the
-framer's ordinary drop (a beat without a start flag is dropped anyway
-while the job waits for its first beat). The reasons given are readings of
-the framer, not proofs.
+The fault that leaves the idle count uncleared survives because
+INPUT_TIMEOUT resets to 0 and the count restarts while it is 0. The fault
+that leaves the cut out of the restart survives because the end of the
+job's input restarts the count too. A waiting beat of a cancelled tag left
+to the ordinary drop survives because a beat without a start flag is
+dropped anyway while the job waits for its first beat. The reasons given
+are readings of the framer, not proofs.
 
 Ring sizes
 ----------
