@@ -1277,7 +1277,7 @@ module tb_ldg_top;
       if (record_done_edges[n] < at) high++;
     end
     found = 1'b0;
-    for (int n = low; n <= high; n++) if (value == 32'(n % modulus)) found = 1'b1;
+    for (int n = low; n <= high; n++) if (value == unsigned'(n % modulus)) found = 1'b1;
     if (!found) fail($sformatf("%s reads %0d, %0d to %0d records written", name, value, low, high));
   endfunction
 
