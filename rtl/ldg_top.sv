@@ -36,20 +36,24 @@ module ldg_top #(
 
   import ldg_pkg::*;
 
-  // Reset synchronizer
+  // Reset synchronizer. rst_n resets the units; port_en is the same signal from a register of
+  // its own, which feeds only the port gating below.
   logic rst_n;
+  logic port_en;
 
   ldg_reset_sync #(
       .STAGES(2)
   ) u_reset_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .rst_no (rst_n),
+      .ready_o(port_en)
   );
 
   // Port gating. While the synchronized reset is low every port ready and valid is held low,
   // which covers rst_ni and the two edges after it rises. Inside, the units are in reset then,
-  // so nothing is taken from an input either.
+  // so nothing is taken from an input either. The register file answers every access in its
+  // access phase once out of reset (its PREADY is its reset), so PREADY is the port enable.
   apb_rsp_t apb_rsp;
   axi_req_t axi_req;
   logic rx_tready;
@@ -60,22 +64,22 @@ module ldg_top #(
 
   always_comb begin
     apb_rsp_o          = apb_rsp;
-    apb_rsp_o.pready   = apb_rsp.pready && rst_n;
+    apb_rsp_o.pready   = port_en;
     axi_req_o          = axi_req;
-    axi_req_o.aw_valid = axi_req.aw_valid && rst_n;
-    axi_req_o.w_valid  = axi_req.w_valid && rst_n;
-    axi_req_o.b_ready  = axi_req.b_ready && rst_n;
-    axi_req_o.ar_valid = axi_req.ar_valid && rst_n;
-    axi_req_o.r_ready  = axi_req.r_ready && rst_n;
+    axi_req_o.aw_valid = axi_req.aw_valid && port_en;
+    axi_req_o.w_valid  = axi_req.w_valid && port_en;
+    axi_req_o.b_ready  = axi_req.b_ready && port_en;
+    axi_req_o.ar_valid = axi_req.ar_valid && port_en;
+    axi_req_o.r_ready  = axi_req.r_ready && port_en;
     llr_o              = llr;
-    llr_o.tvalid       = llr.tvalid && rst_n;
+    llr_o.tvalid       = llr.tvalid && port_en;
     pre_o              = pre;
-    pre_o.tvalid       = pre.tvalid && rst_n;
+    pre_o.tvalid       = pre.tvalid && port_en;
   end
 
-  assign rx_tready_o   = rx_tready && rst_n;
-  assign chan_tready_o = chan_tready && rst_n;
-  assign sym_tready_o  = sym_tready && rst_n;
+  assign rx_tready_o   = rx_tready && port_en;
+  assign chan_tready_o = chan_tready && port_en;
+  assign sym_tready_o  = sym_tready && port_en;
 
   // Start beats taken by the ingress and the first beat of each job, for the cycle count of
   // each job's record
@@ -384,6 +388,9 @@ module ldg_top #(
   assert property (@(posedge clk_i) edges_out_of_reset_q < 2'd2 |-> !axi_req_o.aw_valid &&
       !axi_req_o.w_valid && !axi_req_o.b_ready && !axi_req_o.ar_valid && !axi_req_o.r_ready)
   else $error("ldg_top: AXI4 valid or ready in reset or in the two edges after it");
+
+  assert property (@(posedge clk_i) apb_rsp.pready == port_en)
+  else $error("ldg_top: register file PREADY differs from the port enable");
 
   assert property (@(posedge clk_i) disable iff (!rst_n) done_valid && !done.aborted |-> done_ready)
   else $error("ldg_top: job done not taken");

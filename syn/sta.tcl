@@ -15,14 +15,12 @@ foreach netlist $::env(NETLISTS) {
 link_design -hier $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
-# Resets are not buffered until placement, so only data pins are timed here. That covers the
-# reset port and the top level's reset synchronizer, whose output drives 18,644 pins through one
-# buffer before the flow builds its tree. The routed blocks time both.
-set_false_path -from [get_ports rst_ni]
+# Resets are not buffered until placement, so the recovery and removal checks of asynchronous
+# reset pins are left to the layout, where the flow builds the reset tree. Only those checks are
+# off: every data path is timed, among them the reset synchronizer's port enable to the ports.
+# The synchronizer's outputs are found here for the fanout listing below.
+set sta_recovery_removal_checks_enabled 0
 set reset_sources [get_cells -quiet -hierarchical u_reset_sync*sync_q*]
-if {[llength $reset_sources] > 0} {
-  set_false_path -from $reset_sources
-}
 
 # Synthesis leaves nets of high fanout on one small driver (a register feeding a 2,048-bit mux
 # select, or a net that crosses a unit boundary, which the mapper buffers on neither side).
