@@ -532,22 +532,26 @@ Errors
        zero-filled REs or columns (flag bit 1, status 0), an item the beat
        cuts short is completed with zeros and counted once in
        framing_errors, and the job counts exactly one tag error. The beat is
-       then held and handled as the first beat the next job is waiting for:
-       it waits until the next descriptor of the stream has been accepted,
-       and is then taken if its tag is that job's, dropped silently if its
-       tag is cancelled, and otherwise dropped and counted in that job's
-       tag_errors. So a lost flag never hangs the block while the next job
-       uses the same stream, and a first beat is never lost because its
-       descriptor came late
+       then held. If its tag is cancelled on the stream it is dropped
+       silently at once. Otherwise it is handled as the first beat the next
+       job is waiting for: it waits until the next descriptor of the stream
+       has been accepted, and is then taken if its tag is that job's, and
+       otherwise dropped and counted in that job's tag_errors. So a lost
+       flag never hangs the block while the next job uses the same stream,
+       and a first beat is never lost because its descriptor came late
    * - beat of a cancelled tag
-     - a beat without sof is dropped silently wherever it arrives, also as
-       the beat after a first beat that was held over an abort, so a beat of
-       an aborted or rejected job never becomes data of another job. The one
-       exception is a beat that completes an item: its tag is checked in
-       the first cycle in which it waits at the port, and a tag cancelled by
-       a rejected descriptor later in that wait does not drop it. A beat
-       with sof ends a job it falls inside as above, and is then dropped
-       silently instead of being taken or counted
+     - a beat whose tag is cancelled on its stream (Cancelled tags below)
+       is accepted and dropped silently wherever it arrives, with or
+       without sof and whether or not the stream has a current job, also as
+       the beat after a first beat that was held over an abort. So a beat
+       of an aborted, rejected or timed-out job never waits at the port for
+       a later job and never becomes data of another job. The one exception
+       is a beat that completes an item: its tag is checked in the first
+       cycle in which it waits at the port, and a tag cancelled by a
+       rejected descriptor later in that wait does not drop it. A beat with
+       sof that falls inside a job that has taken its first beat ends that
+       job as above, and is then dropped silently instead of being taken or
+       counted
    * - input timeout
      - while INPUT_TIMEOUT is not zero, the ingress keeps an idle count for
        each input stream. The stream's current job is the oldest accepted
@@ -573,10 +577,11 @@ Errors
        columns, an item cut short is completed with zeros and counted once
        in framing_errors, and the job gets status 0 with flag bit 5 set.
        tag_errors is not counted for the timeout. IRQ_STATUS.INPUT_TIMEOUT
-       is set in that cycle. The
-       stream then waits for the next job's first beat as usual, so beats of
-       the ended job without sof that arrive later are dropped uncounted,
-       and a late first beat of it is a wrong-tag beat of the next job. A gap
+       is set in that cycle, and the job's tag is cancelled on that stream
+       (Cancelled tags below). The stream then waits for the next job's
+       first beat as usual, and every beat of the ended job that arrives
+       later on that stream, its first beat included, is dropped uncounted
+       as a beat of a cancelled tag. A gap
        of fewer than INPUT_TIMEOUT cycles between the beats of a job is
        never cut. A first beat of the next job taken in the cycle in which
        the count reaches INPUT_TIMEOUT ends the job as such a beat always
@@ -589,7 +594,28 @@ Errors
        and removed from the block, as the Abort section describes, and
        IRQ_STATUS.ABORT_DONE is raised
 
-A tag stays cancelled until a descriptor with the same tag is accepted.
+Cancelled tags
+--------------
+
+A tag is cancelled on all three input streams when its job is aborted or
+its descriptor is rejected, and on one input stream when the input timeout
+ends its job's input on that stream. It stays cancelled on a stream until a
+descriptor with the same tag is accepted, and from the cycle after that
+acceptance its beats are the new job's. While a tag is cancelled on a
+stream, every beat with that tag that reaches the stream's port is dropped
+as the Errors table says, so a left-over beat of the ended job is dropped as
+it arrives and never waits for a later job. Aborted, rejected and timed-out
+jobs are treated alike.
+
+The rule puts two limits on software, for a later job with the same tag as
+a job that was aborted, rejected or ended by the input timeout:
+
+* its input must not reach the ports before its descriptor has been
+  accepted (DESC_CONS has moved past it), because until then its beats are
+  dropped as beats of the ended job;
+* every beat of the ended job that is sent at all must reach its port
+  before that acceptance, because a later one is taken as the new job's.
+
 Software must not reuse a descriptor index for a retry while the old job's
 input may still be sent, and a corrected descriptor must use a new index.
 
@@ -618,9 +644,8 @@ The abort runs in this order:
    discarded, and every later beat with an aborted job's tag is accepted
    and dropped without being counted in any statistic. Beats of jobs that
    are not yet accepted are handled as before. Beats of an aborted job
-   that arrive after ABORT_DONE, when no job is accepted, wait at the port
-   until the next descriptor is accepted and are then dropped as beats of
-   a cancelled tag.
+   that arrive after ABORT_DONE are dropped as beats of a cancelled tag
+   (Cancelled tags), also when no job is accepted.
 3. Every unit drops the aborted jobs' state: queued and in-flight REs,
    contexts, preprocessing passes, table write-backs, fills and reorder
    entries. No result of an aborted job reaches the output streams after
