@@ -282,10 +282,12 @@ tag, status and error code, and every other field is zero.
      - flags
      - bit 0 TLAST early or late on an input, bit 1 wrong tag or missing
        start-of-job flag, bit 2 input saturation, bit 3 output saturation,
-       bit 4 zero column, bit 5 input ended by the input timeout
+       bit 4 zero column, bit 5 input ended by the input timeout. Bit 1 is
+       set exactly when tag_errors is not zero
    * - 7
      - error_code
-     - ``err_e`` code of the failed check (malformed or AXI4 error)
+     - ``err_e`` code of the failed check (malformed or AXI4 error), zero
+       for status 0 and 3
    * - 12..15
      - re_count
      - REs output for the job
@@ -327,8 +329,12 @@ Registers
 ---------
 
 All registers are 32 bits. Unlisted offsets read as zero and respond with
-PSLVERR, and a write to one changes nothing. The block inserts no wait states, so PREADY is high in every
-access phase outside reset.
+PSLVERR, and a write to one changes nothing. A write to a read-only
+register changes nothing and responds without PSLVERR. The block inserts no
+wait states, so PREADY is high in every access phase outside reset. A read
+returns the register's value in the access phase, so a change made at the
+clock edge that completes the read (an IRQ_STATUS bit set by an event, for
+example) shows only in the next read.
 
 .. list-table::
    :header-rows: 1
@@ -376,9 +382,9 @@ access phase outside reset.
      - DESC_SIZE
      - RW
      - [15:0] ring entries, 2..65535 with a low byte other than 1. A write
-       of a value whose low byte is 1 responds with PSLVERR and changes
-       nothing, so that the last and the first descriptor of the ring never
-       share a tag
+       of a value whose low byte is 1, judged on the value after the byte
+       strobes are applied, responds with PSLVERR and changes nothing, so
+       that the last and the first descriptor of the ring never share a tag
    * - 0x024
      - DESC_PROD
      - RW
@@ -386,8 +392,9 @@ access phase outside reset.
    * - 0x028
      - DESC_CONS
      - RW
-     - [15:0] next descriptor to fetch; writable only while HALTED or not
-       ENABLE
+     - [15:0] next descriptor to fetch. Writable only while HALTED is set
+       or ENABLE is clear, and a write at other times is ignored, without
+       PSLVERR
    * - 0x02C, 0x030
      - CPL_BASE_LO, _HI
      - RW
@@ -428,14 +435,14 @@ access phase outside reset.
      - BIT_ORDER
      - RW
      - word 2*mod + (o >> 2), byte o mod 4: ``bit_order_t`` of output bit o
-       of modulation mod
+       of modulation mod. Bits [7:5] of each byte read as zero
 
-Reset values are zero (so the input timeout is off) except SPLIT and
-BIT_ORDER, whose reset value is
-the canonical order of the arithmetic specification (I and Q label bits
-interleaved from the most significant). Rings are empty when the producer
-index equals the consumer index, so software keeps at most size - 1
-descriptors outstanding. The completion ring is full when
+Reset values are zero (so the input timeout is off) except SPLIT, given
+above, and BIT_ORDER, which resets to the canonical order of the arithmetic
+specification (I and Q label bits interleaved from the most significant).
+Entries past a modulation's 2m output bits reset to zero. Rings are empty
+when the producer index equals the consumer index, so software keeps at
+most size - 1 descriptors outstanding. The completion ring is full when
 ``(CPL_PROD + 1) mod CPL_SIZE = CPL_CONS``. The block then waits before
 writing the next record, and everything behind that record waits too.
 
@@ -477,13 +484,13 @@ Errors
    * - case
      - what the block does
    * - malformed descriptor
-     - the job is not started. Once every earlier job has written its
-       record, a record with status 1 and the error code is written,
-       ERROR_INFO is set, the record's write response raises
-       IRQ_STATUS.ERROR together with JOB_DONE, and the ring halts
-       (STATUS.HALTED). The job's tag is marked cancelled, so input beats
-       of that job are dropped silently. Software fixes the descriptor or
-       moves DESC_CONS past it and writes CTRL.RESTART. No descriptor is
+     - the job is not started and the ring halts. STATUS.HALTED is set
+       when the descriptor is rejected. Once every earlier job has written
+       its record, a record with status 1 and the error code is written,
+       and its write response sets ERROR_INFO and raises IRQ_STATUS.ERROR
+       together with JOB_DONE. The job's tag is marked cancelled, so input
+       beats of that job are dropped silently. Software fixes the descriptor
+       or moves DESC_CONS past it and writes CTRL.RESTART. No descriptor is
        read from the rejection until that record is written. A RESTART
        written in that time (for an earlier record's write error, say)
        clears the halt at once, and fetching resumes at DESC_CONS after the
@@ -504,10 +511,11 @@ Errors
      - counted in framing_errors and flagged, once per item padded or
        dropped. An item cut short by an early TLAST is completed with zeros
        and beats after a missing TLAST are dropped up to the next TLAST (two
-       dropped beats count as one item on the wide streams). A missing
-       TLAST on the last item of a job counts once, and the beats after it
-       are dropped without counting up to the next start-of-job beat. The
-       job's RE and column counts stay exact, so its output count is exact
+       dropped beats count as one item on the wide streams, and an odd
+       number rounds up). A missing TLAST on the last item of a job counts
+       once, and the beats after it are dropped without counting up to the
+       next start-of-job beat. The job's RE and column counts stay exact, so
+       its output count is exact
    * - missing start-of-job flag or wrong tag
      - the ingress drops beats until the expected job's first beat (sof set
        and the expected tag). A dropped first beat of another job is counted
@@ -583,12 +591,14 @@ Errors
        later on that stream, its first beat included, is dropped uncounted
        as a beat of a cancelled tag. A gap
        of fewer than INPUT_TIMEOUT cycles between the beats of a job is
-       never cut. A first beat of the next job taken in the cycle in which
-       the count reaches INPUT_TIMEOUT ends the job as such a beat always
-       does (one tag error), and the timeout does not act. The timeout must
-       exceed the longest gap between a slot's symbols that the sources can
-       produce, and the block's own stalls do not count toward it because
-       TREADY is then low
+       never cut. A beat after INPUT_TIMEOUT - 1 idle cycles is taken, and
+       after INPUT_TIMEOUT idle cycles the input has ended. A first beat of
+       the next job taken in the cycle in which the count reaches
+       INPUT_TIMEOUT ends the job as such a beat always does (one tag
+       error), and the timeout does not act. The timeout must exceed the
+       longest gap between a slot's symbols that the sources can produce,
+       and the block's own stalls do not count toward it because TREADY is
+       then low
    * - abort (CTRL.ABORT)
      - every job in flight is stopped, closed with a record of status 3
        and removed from the block, as the Abort section describes, and
@@ -626,8 +636,11 @@ Writing CTRL with bit 1 (ABORT) set stops every job in flight. A job is in
 flight from the acceptance of its descriptor until its last output beat
 has left. A job whose last output beat left before the write is complete
 and gets its normal record with status 0, even if that record has not been
-written yet. ENABLE is written by the same access as usual, so software
-that wants the ring to stay stopped writes ABORT with ENABLE clear.
+written yet. A job whose last output beat is offered but not yet accepted
+at the clock edge that completes the write is aborted (status 3), and that
+beat's RE counts in its re_count. ENABLE is written by the same access as
+usual, so software that wants the ring to stay stopped writes ABORT with
+ENABLE clear.
 
 The abort runs in this order:
 
@@ -679,7 +692,8 @@ The abort runs in this order:
    rho_u scaled by inv_re_count, as for a complete job) cover every RE
    counted in re_count and may also cover up to ``ABORT_OUTPUT_SLACK``
    (``ldg_pkg``, 35) REs that follow them in RE order and were inside the
-   output side when the abort was written. An aborted job's closing beat
+   output side when the abort was written. Each of the two may cover a
+   different number of those REs. An aborted job's closing beat
    is accepted before the last beat of its record is written. Its cycles field is zero. CPL_PROD, JOBS_DONE
    and IRQ_STATUS.JOB_DONE advance for each record as usual.
 6. When every aborted job's record and any pending record of a rejected
@@ -785,12 +799,20 @@ Concurrent requests
        flight gets status 3
    * - ENABLE cleared, or the ring halted by an AXI4 error, during a
        descriptor fetch
-     - the burst completes with all its beats and the descriptor is
-       discarded unchecked, as in an abort, even if ENABLE is set again
-       before the burst ends. DESC_CONS keeps its value, or the value that
-       software writes meanwhile, so the descriptor is fetched again once
-       the ring runs. An error response on the burst sets
-       IRQ_STATUS.ERROR, ERROR_INFO and HALTED and writes no record
+     - the burst completes with all its beats. The descriptor is discarded
+       unchecked when the APB write that clears ENABLE, or the error
+       response of a record write that halts the ring, completes before the
+       cycle of the last read beat, in that cycle or in one of the two
+       cycles after it, even if ENABLE is set again meanwhile. DESC_CONS
+       then keeps its value, or the value that software writes meanwhile,
+       so the descriptor is fetched again once the ring runs, and an error
+       response on the burst sets IRQ_STATUS.ERROR, ERROR_INFO and HALTED
+       and writes no record. When the write or error response completes in
+       the third cycle after the last read beat or later, the descriptor has
+       been checked by then and is accepted or rejected as if the ring had
+       not stopped. An accepted one advances DESC_CONS and its job runs,
+       also while the ring is halted. Either way nothing is lost, and
+       DESC_CONS shows whether the descriptor was taken
    * - abort in the cycle a job's last output beat is accepted
      - the job is complete and gets status 0
    * - W1C clear of an IRQ_STATUS bit in the cycle a new event sets it
