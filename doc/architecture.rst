@@ -155,15 +155,16 @@ words. The descriptor check rejects a job whose B is larger than the
 build's antenna count (``ERR_ANTENNAS``).
 
 ``LDG_CFG_DEFAULT`` has 64 antennas and is the only shipped build. Two
-smaller ones exist for sign-off. ``LDG_CFG_GATES`` (one lane, 32 bundles,
-16 antennas) is the smallest whole block that a descriptor can use, and
-one top-level case runs on its synthesized netlist. ``LDG_CFG_PNR_LANE``
-(4 antennas) is the lane that is placed and routed part by part. Its
-testbench runs the full-size lane's jobs (B of 16, 32 or 64) with zero in
-antennas 4 and up, which a descriptor cannot name but which the rule above
-makes exact. A downlink RE's layer symbols come in on the rx data port, one
-layer per antenna word, so this lane receives the symbols of layers 0..3
-only and its testbench sends zero symbols for the other layers.
+smaller ones exist for sign-off. ``LDG_CFG_GATES`` (one lane, 16 contexts,
+32 bundles, 16 antennas) is the smallest whole block that a descriptor can
+use, and one top-level case runs on its synthesized netlist.
+``LDG_CFG_PNR_LANE`` (4 antennas) is the lane that is placed and routed
+part by part. Its testbench runs the full-size lane's jobs (B of 16, 32 or
+64) with zero in antennas 4 and up, which a descriptor cannot name but
+which the rule above makes exact. A downlink RE's layer symbols come in on
+the rx data port, one layer per antenna word, so this lane receives the
+symbols of layers 0..3 only and its testbench sends zero symbols for the
+other layers.
 
 What passes between units
 -------------------------

@@ -315,13 +315,14 @@ The minimum is 30 ps on inputs (the launching flip-flop's fastest
 clock-to-output) and -50 ps on outputs (a register file's hold). The clock
 port is placed in the middle of the die's bottom edge (``syn/pnr/io.tcl``).
 
-The channel buffer runs whole at 32 bundles and 32 antennas
-(``make pnr-chan-buf``, ``PNR_CHAN_ANTENNAS`` also takes 16 and 64). At 32
-antennas its synthesis (``make pnr-synth-chan-buf``) gives 42,979 cells,
-against 63,082 at 64 antennas and 33,084 at 16. The block keeps its 24
+The channel buffer runs whole at 32 bundles and 16 antennas
+(``make pnr-chan-buf``, ``PNR_CHAN_ANTENNAS`` also takes 32 and 64). At 16
+antennas its synthesis (``make pnr-synth-chan-buf``) gives 33,084 cells,
+against 42,979 at 32 antennas and 63,082 at 64. The block keeps its 24
 fakeram7_256x256 macros at every antenna count, because the layer-table row
-keeps the SRAM 2,048 bits wide. They take 66,045 of its 72,637 um^2 at 32
-antennas, so its area is only 3% below that at 64.
+keeps the SRAM 2,048 bits wide. They take 66,045 um^2 of the block's
+71,473 um^2 at 16 antennas and of its 72,637 um^2 at 32, so the area at 32
+antennas is only 3% below that at 64.
 
 The lane runs part by part at 4 antennas (``LDG_CFG_PNR_LANE``,
 ``make pnr-lane-<part>``, parts in ``PNR_LANE_PARTS``). The antenna count
@@ -469,7 +470,8 @@ Insertion is the clock insertion delay at WC.
      - 23 minutes, 2 threads, peak 4.1 GB
      - 738373b
      - passes. 3,839 ports on M4 to M7 one track apart
-   * - channel buffer, 32 bundles, 32 antennas (``make pnr-chan-buf``)
+   * - channel buffer, 32 bundles, 32 antennas
+       (``PNR_CHAN_ANTENNAS=32 make pnr-chan-buf``)
      - 42,979 (72,637 um^2), 24 fakeram7_256x256
      - not routed
      -
@@ -610,12 +612,12 @@ Icarus compile of the reset check.
      - channel-buffer testbench in Verilator
      - 260 of 260 checks pass
      - 81eba51
-     - ``make pnr-gates-chan-buf``
+     - ``PNR_CHAN_ANTENNAS=32 make pnr-gates-chan-buf``
    * - channel buffer, 32 bundles, 32 antennas
      - reset from X in Icarus
      - every control output known
      - 81eba51
-     - ``make pnr-gates-chan-buf``
+     - ``PNR_CHAN_ANTENNAS=32 make pnr-gates-chan-buf``
    * - channel buffer, 32 bundles, 16 antennas, netlist of its routed run
      - channel-buffer testbench in Verilator
      - 260 of 260 checks pass
