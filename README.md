@@ -91,9 +91,9 @@ checks each output bit against the model.
 
 | figure | target | measured | commit | make target |
 | --- | --- | --- | --- | --- |
-| throughput, U = 8, K = 3, B = 64, MMSE, 12-subcarrier bundles, channel preloaded | >= 0.31 RE/cycle | 0.3266 RE/cycle | 3a18831 | `make perf` |
-| the same, middle of three streamed slots, shared / disjoint bundle indices | >= 0.31 RE/cycle | 0.3281 / 0.3294 RE/cycle | 3a18831 | `make perf` |
-| worst latency, last input beat to last LLR beat, preloaded / shared / disjoint | <= 640 cycles | 543 / 553 / 553 cycles | 3a18831 | `make perf` |
+| throughput, U = 8, K = 3, B = 64, MMSE, 12-subcarrier bundles, one slot of 14 symbols x 96 bundles with its channel preloaded, REs over the cycles from the first received-vector beat to the last LLR beat | >= 0.31 RE/cycle | 0.3266 RE/cycle | 6fb7794 | `make perf` |
+| the same over three streamed slots, shared / disjoint bundle indices, the middle slot's REs over the cycles between the last output beats of the first and second slots | >= 0.31 RE/cycle | 0.3281 / 0.3285 RE/cycle | 6fb7794 | `make perf` |
+| worst latency, last input beat to last LLR beat, preloaded / shared / disjoint | <= 640 cycles | 543 / 553 / 553 cycles | 6fb7794 | `make perf` |
 | uncoded BER gap to float64 at 10^-2, 64 x 8 Rayleigh, 16- and 64-QAM, MMSE and box | <= 0.2 dB | 0.00 dB in all four cases (10,080 REs per point) | 78261eb | `make accuracy` |
 | precoded vectors against the float64 precoder | <= -40 dB | -63.0 dB mean, -53.6 dB worst vector (10,080 vectors) | 05ac45a | `make accuracy` |
 | `make ci` wall time, clean clone through `.ci/run`, two cores (`taskset -c 0,1`) | about half an hour | 31 min 23 s (`formal`, `lint` and `elab` 641 s, `test` 675 s, `mutants` and `coverage` 574 s), beside a layout and a gate-level synthesis on the other six cores | 78ee367 | `make ci` |
@@ -105,10 +105,10 @@ checks each output bit against the model.
 | full design, worst setup at WC before placement | >= 0 ps at 3.0 ns | +910.6 ps top level (dispatcher), +1,277.6 ps lane alone | 604ebac | `make synth` |
 | the same, worst hold at BC | >= 0 ps | passes outside the counted class (register to macro write data, worst -2.3 ps) | 604ebac | `make synth` |
 | ingress and job engine alone, worst setup at WC | >= 0 ps at 3.0 ns | +586.8 ps and +1,366.0 ps | d82dc4f, 5deb123 | `make synth-unit` |
-| coordinate update, pass tags, rx queue, inner product, residual update, post-path, result path | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | each passes | 370089b, a40e9e6, 370089b, 5844d21, 83a257f, 83a257f, 5844d21 | `make pnr-lane-<part>` |
-| rest of the lane | the same | passes, setup +1,373.7 ps, hold +13.1 ps (BC) | 738373b | `make pnr-lane-rest` |
-| fill row and layer tables | the same | passes, setup +1,464.4 ps (WC), hold +19.6 ps (BC) | fcd9e89 | `make pnr-lane-tables` |
-| column, symbol and z stores | the same | passes, setup +855.2 ps (WC), hold +13.9 ps (BC) | cad6720 | `make pnr-lane-stores` |
+| coordinate update, pass tags, rx queue, inner product, residual update, post-path, result path, each at 4 antennas (`LDG_CFG_PNR_LANE`) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | each passes | 370089b, a40e9e6, 370089b, 5844d21, 83a257f, 83a257f, 5844d21 | `make pnr-lane-<part>` |
+| rest of the lane, 4 antennas | the same | passes, setup +1,373.7 ps, hold +13.1 ps (BC) | 738373b | `make pnr-lane-rest` |
+| fill row and layer tables, 4 antennas | the same | passes, setup +1,464.4 ps (WC), hold +19.6 ps (BC) | fcd9e89 | `make pnr-lane-tables` |
+| column, symbol and z stores, 4 antennas | the same | passes, setup +855.2 ps (WC), hold +13.9 ps (BC) | cad6720 | `make pnr-lane-stores` |
 | channel buffer, 32 bundles, 16 antennas | the same | misses hold at BC by 24.6 ps (RAM write data); every net routed, no DRC violation, setup +560.1 ps (WC), hold +11.0 ps (WC) | 78ee367 | `make pnr-chan-buf` |
 | `ldg_top` netlist at `LDG_CFG_GATES`, case `gates_mmse_short` and reset from X | passes one top-level test, every control output known | passes, every control output known | 78ee367 | `make pnr-gates-top` |
 | channel buffer netlist at 16 antennas, its testbench and reset from X | every control output known | 260 of 260 checks, every control output known | 78ee367 | `make pnr-gates-chan-buf` |
@@ -116,7 +116,7 @@ checks each output bit against the model.
 
 ## Known issues
 
-- Bundles of 1 and 2 subcarriers miss 0.31 RE/cycle (0.0817 and 0.1610 preloaded), and 4 subcarriers miss it with streamed slots (0.3048 and 0.3095), because every visit needs its own fill through the channel buffer's one port.
+- Bundles of 1 and 2 subcarriers miss 0.31 RE/cycle, and 4 subcarriers miss it with streamed slots, because every visit needs its own fill through the channel buffer's one port. With slots of 14 symbols x 96 bundles (`make perf`, 6fb7794), 1, 2 and 4 subcarriers give 0.0813, 0.1602 and 0.3142 RE/cycle preloaded, 0.0784, 0.1543 and 0.3023 over three streamed slots on shared bundle indices, and 0.0791, 0.1571 and 0.3078 on disjoint ones.
 - Hold before the clock tree misses by up to 2.3 ps at register-file write data (7,243 pins at the top level, 4,096 in the lane), because 50 ps of macro hold meets about 47.7 ps of clock-to-output. `make synth` counts them apart for the layout's hold repair, but no layout of the full design shows it.
 - The channel buffer misses hold at BC by 24.6 ps (total -177.2 ps) from the RAM wrapper's write-data registers to the macros, because the clock tree reaches the macros about 75 ps after those registers and the hold repair's 20 ps margin was lost on the routed wires. It was run twice on its die sized to the RAM array, and the 50 ps margin that let the stores pass has not been tried on it (Implementation, Place and route).
 - `make synth` has not run on the current RTL, because the channel buffer's layout held the machine's memory. The input timeout (ingress), the ring-size check (registers) and the new ABORT_DONE rule (job engine) came after its commit 604ebac, and the ingress and job engine were timed alone on earlier commits with +586.8 ps and +1,366.0 ps.
