@@ -1274,12 +1274,16 @@ the channel buffer's one port, which moves one row per cycle for all lanes
 12-subcarrier bundles by ``make perf``.
 
 Smaller bundles cost more fills per RE. The table gives throughput and worst
-latency against bundle size at U = 8, K = 3 and B = 64, with the channel
-preloaded and over the middle of three slots streamed back to back. It was
-measured by ``make perf`` on the RTL before the register stages and the
-reorder buffer's request stage, which lengthen an RE's path by a few cycles
-(preloaded on commit 1136bda, streamed on 78261eb). Only the 12-subcarrier
-cases have been measured on later RTL.
+latency against bundle size at U = 8, K = 3 and B = 64, measured by
+``make perf`` on commit 6fb7794 with slots of 14 symbols x 96 bundles. A
+preloaded slot has its whole channel written before its first received
+vector, and its rate is its REs over the cycles from the first
+received-vector beat to the last LLR beat. Streamed slots run three back to
+back, each slot's channel coming in while the slot before it runs, and the
+rate is the middle slot's REs over the cycles between the last output beats
+of the first and second slots. Bundles of 1 and 2 subcarriers miss the
+requirement's 0.31 RE per cycle in every set-up, and 4 subcarriers miss it
+with streamed slots. These misses are listed as known issues.
 
 .. list-table::
    :header-rows: 1
@@ -1293,51 +1297,51 @@ cases have been measured on later RTL.
      - 8
      - 12
    * - preloaded, RE/cycle
-     - 0.0817
-     - 0.1610
-     - 0.3152
-     - 0.3275
-     - 0.3290
-     - 0.3265
+     - 0.0813
+     - 0.1602
+     - 0.3142
+     - 0.3274
+     - 0.3182
+     - 0.3266
    * - preloaded, worst latency
-     - 456
-     - 455
-     - 448
-     - 533
-     - 538
-     - 538
+     - 460
+     - 459
+     - 452
+     - 536
+     - 555
+     - 543
    * - three slots, shared bundles, RE/cycle
-     - 0.0786
-     - 0.1555
-     - 0.3048
+     - 0.0784
+     - 0.1543
+     - 0.3023
+     - 0.3287
      - 0.3285
-     - 0.3285
-     - 0.3282
+     - 0.3281
    * - three slots, shared bundles, worst latency
-     - 457
-     - 457
-     - 445
-     - 523
-     - 540
-     - 538
+     - 461
+     - 461
+     - 451
+     - 527
+     - 549
+     - 553
    * - three slots, disjoint bundles, RE/cycle
-     - 0.0795
-     - 0.1576
-     - 0.3095
-     - 0.3308
-     - 0.3196
+     - 0.0791
+     - 0.1571
+     - 0.3078
+     - 0.3297
+     - 0.3198
      - 0.3285
    * - three slots, disjoint bundles, worst latency
-     - 456
-     - 455
-     - 445
-     - 519
-     - 540
-     - 538
+     - 460
+     - 462
+     - 452
+     - 522
+     - 549
+     - 553
 
 With shared bundle indices each write of the next slot's channel waits for
 the release after the current slot's last symbol, so the next slot's channel
-finishes 178 to 1,693 cycles after the current slot's last output.
+finishes 146 to 1,796 cycles after the current slot's last output.
 
 Latency
 ~~~~~~~
