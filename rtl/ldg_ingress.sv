@@ -4,9 +4,10 @@
 // pointer. Each stream has its own framer for job starts, tags, TLAST and the input timeout.
 // Here we align the received vectors, zero inactive antennas and layers, and keep the
 // statistics of each slot.
-// On an abort both pointers step past the aborted jobs, as if their input had ended, and
-// the framers drop every beat that carries an aborted job's tag or, without sof, a cancelled
-// tag, unless the beat ends an item that was offered before the tag was cancelled.
+// On an abort both pointers step past the aborted jobs, as if their input had ended. Each
+// stream keeps its own set of cancelled tags: an abort or a rejection cancels a tag on all
+// three, and the input timeout cancels the ended job's tag on its own stream. The framers drop
+// every beat of an aborted job's tag or of a tag cancelled on their stream as it arrives.
 module ldg_ingress
   import ldg_pkg::*;
 #(
@@ -59,28 +60,19 @@ module ldg_ingress
     $error("ldg_ingress: built for at most MAX_ANT antennas and for MAX_LAYERS layers");
   end
 
-  // Cancelled tags
-  logic [2**TAG_W-1:0] cancelled_q;
-  logic [2**TAG_W-1:0] cancelled_d;
+  // Streams, in the order of start_beat_o
+  localparam int unsigned NumStreams = 3;
+  localparam int unsigned RxStream = 0;
+  localparam int unsigned ChanStream = 1;
+  localparam int unsigned SymStream = 2;
 
-  always_comb begin
-    cancelled_d = cancelled_q;
-    if (cancel_valid_i) cancelled_d[cancel_tag_i] = 1'b1;
-    if (uncancel_valid_i) cancelled_d[uncancel_tag_i] = 1'b0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cancelled_q <= '0;
-    end else begin
-      cancelled_q <= cancelled_d;
-    end
-  end
+  // Cancelled tags per stream, updated below the framers
+  logic [NumStreams-1:0][2**TAG_W-1:0] cancelled_q;
+  logic [NumStreams-1:0][2**TAG_W-1:0] cancelled_d;
 
   // Tags of aborted jobs. A slot keeps its tag while its abort bit is set, because no job is
   // loaded during an abort.
   logic [2**TAG_W-1:0] aborted_tags;
-  logic [2**TAG_W-1:0] dropped_tags;
 
   always_comb begin
     aborted_tags = '0;
@@ -89,7 +81,13 @@ module ldg_ingress
     end
   end
 
-  assign dropped_tags = cancelled_q | aborted_tags;
+  logic [NumStreams-1:0][2**TAG_W-1:0] dropped_tags;
+
+  always_comb begin
+    for (int unsigned st = 0; st < NumStreams; st++) begin
+      dropped_tags[st] = cancelled_q[st] | aborted_tags;
+    end
+  end
 
   // Beats on the streams that carry an aborted job's tag or a cancelled one
   logic rx_drop;
@@ -99,16 +97,17 @@ module ldg_ingress
   logic sym_cancelled;
   logic chan_cancelled;
 
-  // The framers gate an item's valid with these look-ups. Each one selects from cancelled_q and
-  // adds this cycle's cancel and uncancel by a compare beside the select, which gives the value
-  // of cancelled_d with a register output on every data input of the 256-way select.
-  assign rx_cancelled = (cancelled_q[rx_i.tuser.tag] ||
+  // The framers gate an item's valid with these look-ups. Each one selects from its stream's
+  // cancelled_q and adds this cycle's cancel and uncancel by a compare beside the select, so a
+  // register output is on every data input of the 256-way select. A tag cancelled by the
+  // timeout is seen from the next cycle, when the stream cannot take a beat yet.
+  assign rx_cancelled = (cancelled_q[RxStream][rx_i.tuser.tag] ||
                          (cancel_valid_i && cancel_tag_i == rx_i.tuser.tag)) &&
       !(uncancel_valid_i && uncancel_tag_i == rx_i.tuser.tag);
-  assign sym_cancelled = (cancelled_q[sym_i.tuser.tag] ||
+  assign sym_cancelled = (cancelled_q[SymStream][sym_i.tuser.tag] ||
                           (cancel_valid_i && cancel_tag_i == sym_i.tuser.tag)) &&
       !(uncancel_valid_i && uncancel_tag_i == sym_i.tuser.tag);
-  assign chan_cancelled = (cancelled_q[chan_i.tuser.tag] ||
+  assign chan_cancelled = (cancelled_q[ChanStream][chan_i.tuser.tag] ||
                            (cancel_valid_i && cancel_tag_i == chan_i.tuser.tag)) &&
       !(uncancel_valid_i && uncancel_tag_i == chan_i.tuser.tag);
 
@@ -247,9 +246,8 @@ module ldg_ingress
       .job_last_group_i   (re_last_group),
       .next_valid_i       (re_next_valid && !re_next_downlink),
       .next_tag_i         (re_next_tag),
-      .cancelled_i        (dropped_tags),
+      .cancelled_i        (dropped_tags[RxStream]),
       .aborted_i          (aborted_tags),
-      .uncancel_i         (uncancel_valid_i),
       .out_data_o         (rx_data),
       .out_item_o         (rx_item),
       .out_group_o        (rx_group),
@@ -331,9 +329,8 @@ module ldg_ingress
       .job_last_group_i   (re_last_group),
       .next_valid_i       (re_next_valid && re_next_downlink),
       .next_tag_i         (re_next_tag),
-      .cancelled_i        (dropped_tags),
+      .cancelled_i        (dropped_tags[SymStream]),
       .aborted_i          (aborted_tags),
-      .uncancel_i         (uncancel_valid_i),
       .out_data_o         (sym_data),
       .out_item_o         (sym_item),
       .out_group_o        (sym_group),
@@ -421,9 +418,8 @@ module ldg_ingress
       .job_last_group_i   (chan_last_group),
       .next_valid_i       (chan_next_valid),
       .next_tag_i         (chan_next_tag),
-      .cancelled_i        (dropped_tags),
+      .cancelled_i        (dropped_tags[ChanStream]),
       .aborted_i          (aborted_tags),
-      .uncancel_i         (uncancel_valid_i),
       .out_data_o         (chan_data),
       .out_item_o         (chan_item),
       .out_group_o        (chan_group),
@@ -465,6 +461,30 @@ module ldg_ingress
       bundle_exp_q <= '0;
     end else if (col_valid_o && col_ready_i && chan_item == '0) begin
       bundle_exp_q <= chan_exp_q;
+    end
+  end
+
+  // Cancelled tags. The timeout cancels the tag of the job whose input it ends.
+  logic [NumStreams-1:0] stream_timeout;
+  logic [NumStreams-1:0][TAG_W-1:0] stream_tag;
+
+  assign stream_timeout = {sym_timeout, chan_timeout, rx_timeout};
+  assign stream_tag = {re_tag, chan_tag, re_tag};
+
+  always_comb begin
+    cancelled_d = cancelled_q;
+    for (int unsigned st = 0; st < NumStreams; st++) begin
+      if (stream_timeout[st]) cancelled_d[st][stream_tag[st]] = 1'b1;
+      if (cancel_valid_i) cancelled_d[st][cancel_tag_i] = 1'b1;
+      if (uncancel_valid_i) cancelled_d[st][uncancel_tag_i] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancelled_q <= '0;
+    end else begin
+      cancelled_q <= cancelled_d;
     end
   end
 
@@ -776,29 +796,76 @@ module ldg_ingress
       !(rx_taken && rx_drop) && !(sym_taken && sym_drop) && !(chan_taken && chan_drop))
   else $error("ldg_ingress: beat of an aborted job taken into the framing");
 
-  // Nor do beats without sof of cancelled tags, here looked up in the next-state vector. The
-  // one exception is the last beat of an item that was offered before its tag was cancelled,
-  // which leaves with the item.
+  // Nor do beats of tags cancelled on their stream, here looked up in the next-state vector,
+  // with or without sof. The one exception is the last beat of an item that was offered before
+  // its tag was cancelled, which leaves with the item. A start beat whose tag was cancelled in
+  // any cycle it waited is not taken either.
+  logic [NumStreams-1:0] seen_cancelled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_cancelled_q <= '0;
+    end else begin
+      seen_cancelled_q[RxStream] <= rx_i.tvalid && !rx_tready_o &&
+          (seen_cancelled_q[RxStream] || cancelled_d[RxStream][rx_i.tuser.tag]);
+      seen_cancelled_q[ChanStream] <= chan_i.tvalid && !chan_tready_o &&
+          (seen_cancelled_q[ChanStream] || cancelled_d[ChanStream][chan_i.tuser.tag]);
+      seen_cancelled_q[SymStream] <= sym_i.tvalid && !sym_tready_o &&
+          (seen_cancelled_q[SymStream] || cancelled_d[SymStream][sym_i.tuser.tag]);
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rx_taken && !rx_i.tuser.sof && cancelled_d[rx_i.tuser.tag] |->
-      rx_valid && re_ready_i && $past(
+      rx_taken && cancelled_d[RxStream][rx_i.tuser.tag] |->
+      !rx_i.tuser.sof && rx_valid && re_ready_i && $past(
       rx_valid && !re_ready_i
   ))
   else $error("ldg_ingress: received-vector beat of a cancelled tag taken into the framing");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sym_taken && !sym_i.tuser.sof && cancelled_d[sym_i.tuser.tag] |->
-      sym_valid && re_ready_i && $past(
+      sym_taken && cancelled_d[SymStream][sym_i.tuser.tag] |->
+      !sym_i.tuser.sof && sym_valid && re_ready_i && $past(
       sym_valid && !re_ready_i
   ))
   else $error("ldg_ingress: layer-symbol beat of a cancelled tag taken into the framing");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      chan_taken && !chan_i.tuser.sof && cancelled_d[chan_i.tuser.tag] |->
-      col_valid_o && col_ready_i && $past(
+      chan_taken && cancelled_d[ChanStream][chan_i.tuser.tag] |->
+      !chan_i.tuser.sof && col_valid_o && col_ready_i && $past(
       col_valid_o && !col_ready_i
   ))
   else $error("ldg_ingress: channel beat of a cancelled tag taken into the framing");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(rx_taken && rx_i.tuser.sof && seen_cancelled_q[RxStream]) &&
+      !(chan_taken && chan_i.tuser.sof && seen_cancelled_q[ChanStream]) &&
+      !(sym_taken && sym_i.tuser.sof && seen_cancelled_q[SymStream]))
+  else $error("ldg_ingress: start beat taken after its tag was cancelled while it waited");
+
+  // The timeout cancels the ended job's tag on its own stream, and that job is in flight, so
+  // its tag is not uncancelled in the same cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(uncancel_valid_i && (((rx_timeout || sym_timeout) && uncancel_tag_i == re_tag) ||
+      (chan_timeout && uncancel_tag_i == chan_tag))))
+  else $error("ldg_ingress: tag timed out and accepted in one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rx_timeout |=> cancelled_q[RxStream][$past(
+      re_tag
+  )])
+  else $error("ldg_ingress: received-vector timeout left its tag uncancelled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sym_timeout |=> cancelled_q[SymStream][$past(
+      re_tag
+  )])
+  else $error("ldg_ingress: layer-symbol timeout left its tag uncancelled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chan_timeout |=> cancelled_q[ChanStream][$past(
+      chan_tag
+  )])
+  else $error("ldg_ingress: channel timeout left its tag uncancelled");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_job_end && sym_job_end))
   else $error("ldg_ingress: two RE jobs ended together");

@@ -3,13 +3,14 @@
 // beat is classified against the current and the next job of the stream. A start beat that
 // falls inside a started job ends it, and the beat is classified once the rest of the job has
 // been padded. An item leaves while its last beat is still on the stream, and that beat is
-// taken with the item, so out_ready_i goes straight to in_ready_o. A beat without sof of a
-// cancelled tag is discarded in its place, unless the item was already offered before the tag
-// was cancelled. Beats of aborted jobs, and beats without sof of cancelled tags, are dropped
-// without being counted. Framing errors are counted in the cycle the beat that causes them is
-// taken, so an early TLAST counts the item it cuts and every item it pads at once. The input
-// timeout ends a job whose stream stays idle in the same way as a start beat of another job,
-// without the tag error.
+// taken with the item, so out_ready_i goes straight to in_ready_o. Beats of aborted jobs and
+// of tags cancelled on this stream are dropped uncounted as they arrive, with or without sof
+// and with or without a current job. Only a start beat inside a running job is taken first,
+// to end that job, and an item offered before its last beat's tag was cancelled still takes
+// that beat. Framing errors are counted in the cycle the beat that causes them is taken, so an
+// early TLAST counts the item it cuts and every item it pads at once. The input timeout ends a
+// job whose stream stays idle in the same way as a start beat of another job, without the tag
+// error.
 module ldg_ingress_framer
   import ldg_pkg::*;
 #(
@@ -43,7 +44,6 @@ module ldg_ingress_framer
     input logic [   TAG_W-1:0] next_tag_i,
     input logic [2**TAG_W-1:0] cancelled_i,
     input logic [2**TAG_W-1:0] aborted_i,
-    input logic                uncancel_i,
 
     // Items, beat 0 in the low half
     output logic [   OutW-1:0] out_data_o,
@@ -137,7 +137,9 @@ module ldg_ingress_framer
   logic drop_q;
   logic drop;
   logic cancel_q;
-  logic cancel_drop;
+  logic cancel_start_q;
+  logic start_cancelled;
+  logic running_d;
   logic offered_q;
   logic skip;
   logic port_beat;
@@ -163,8 +165,8 @@ module ldg_ingress_framer
 
   // Drops are decided from a registered match, so that TREADY does not depend on TUSER.
   // A beat that is not taken stays unchanged on the stream, so the match still holds while the
-  // abort runs. The abort can end in the cycle after the match, and then the beat must wait for
-  // the next job, so the match counts only while aborting_i is still set.
+  // abort runs. The engine cancels an aborted job's tag before the abort ends, so a match made
+  // in the last cycle of the abort is left to the cancelled match.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_q <= 1'b0;
@@ -175,21 +177,28 @@ module ldg_ingress_framer
 
   assign drop = drop_q && aborting_i;
 
-  // A cancelled tag's match is taken against the cancellations of the next cycle. The engine
-  // accepts a job and uncancels its tag in the same cycle, after the match of the waiting beat
-  // was registered, so no cancelled beat is dropped in that cycle. A beat whose item is already
-  // offered is never matched, because the item must not be withdrawn.
+  // The cancelled look-up includes this cycle's cancel and uncancel, and a waiting beat that
+  // matches is dropped in the next cycle. A beat that reaches the port in the cycle the engine
+  // uncancels its tag is therefore the new job's, and one that was there before is dropped.
+  // A beat whose item is already offered is never matched, because the item must not be
+  // withdrawn. A start beat inside a running job must end that job, so it is only marked, and
+  // the mark stays while it waits. Once taken it ends the job and is discarded, even if its
+  // tag was uncancelled in the meantime.
+  assign start_cancelled = in_sof_i && (in_cancelled_i || cancel_start_q);
+  assign running_d = started_d && pad_d != PAD_JOB;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cancel_q <= 1'b0;
+      cancel_q       <= 1'b0;
+      cancel_start_q <= 1'b0;
     end else begin
-      cancel_q <= open_q && in_valid_i && !in_sof_i && in_cancelled_i && !offered_q && !in_ready_o;
+      cancel_q <= open_q && in_valid_i && !in_ready_o && !offered_q &&
+          (in_sof_i ? !running_d && start_cancelled : in_cancelled_i);
+      cancel_start_q <= open_q && in_valid_i && !in_ready_o && start_cancelled;
     end
   end
 
-  assign cancel_drop = cancel_q && job_valid_i && !uncancel_i;
-
-  assign skip = drop || cancel_drop;
+  assign skip = drop || cancel_q;
   assign port_beat = in_valid_i && !skip;
 
   // From the cycle after the idle count reaches INPUT_TIMEOUT nothing more is taken for the job,
@@ -222,7 +231,7 @@ module ldg_ingress_framer
   // offered item waits for the sink can cancel the tag of its last beat, and the item is then
   // still taken whole with that beat, since the sink may already have planned for it.
   assign cancelled_beat = !in_sof_i && in_cancelled_i && !offered_q;
-  assign discard = in_fire && cancelled_beat;
+  assign discard = in_fire && (cancelled_beat || start_cancelled);
   assign in_taken_o = in_fire && !discard;
 
   // Item side
@@ -354,9 +363,11 @@ module ldg_ingress_framer
         end
         if (in_fire && in_sof_i) begin
           // A start beat inside the item ends the job, so the rest of it is padded and the
-          // beat waits for the next job.
-          hold_d = HOLD_RAW;
-          hold_load = 1'b1;
+          // beat waits for the next job, unless its tag is cancelled.
+          if (!start_cancelled) begin
+            hold_d    = HOLD_RAW;
+            hold_load = 1'b1;
+          end
           sync_d = SYNC_HUNT;
           pad_d = PAD_JOB;
           tag_error_o = 1'b1;
@@ -389,13 +400,15 @@ module ldg_ingress_framer
     end else if (in_fire && !port_item) begin
       // Beat taken into a free hold register, or dropped
       if (in_sof_i) begin
-        hold_d = HOLD_RAW;
-        hold_load = 1'b1;
+        if (!start_cancelled) begin
+          hold_d    = HOLD_RAW;
+          hold_load = 1'b1;
+        end
         if (started_q) begin
           sync_d      = SYNC_HUNT;
           pad_d       = PAD_JOB;
           tag_error_o = 1'b1;
-        end else if (in_tag_i == job_tag_i) begin
+        end else if (!start_cancelled && in_tag_i == job_tag_i) begin
           started_o        = 1'b1;
           hold_counted     = 1'b1;
           cut_taken        = TWO_BEATS && in_last_i;
@@ -413,20 +426,24 @@ module ldg_ingress_framer
       end
     end else if (in_fire && in_sof_i) begin
       // Start beat where a one-beat item was due
-      hold_d      = HOLD_RAW;
-      hold_load   = 1'b1;
+      if (!start_cancelled) begin
+        hold_d    = HOLD_RAW;
+        hold_load = 1'b1;
+      end
       sync_d      = SYNC_HUNT;
       pad_d       = PAD_JOB;
       tag_error_o = 1'b1;
     end
 
-    // Classify a held start-of-job beat. No job is started here, because a start beat inside
-    // a started job is held only until the job has been padded and has ended. A start beat
-    // taken for the current job was counted as it was taken, one cycle earlier.
-    if (classify) begin
-      if (!job_valid_i) begin
-        if (hold_aborted) hold_d = HOLD_EMPTY;
-      end else if (hold_tag_q == job_tag_i) begin
+    // Classify a held start-of-job beat once the stream has a job. No job is started here,
+    // because a start beat inside a started job is held only until the job has been padded and
+    // has ended. A start beat taken for the current job was counted as it was taken, one cycle
+    // earlier. A held beat whose tag is cancelled meanwhile is dropped at once, also while the
+    // job it ended is padded.
+    if (hold_q == HOLD_RAW && hold_cancelled) begin
+      hold_d = HOLD_EMPTY;
+    end else if (classify && job_valid_i) begin
+      if (hold_tag_q == job_tag_i) begin
         started_d    = 1'b1;
         started_o    = 1'b1;
         first_beat_o = 1'b1;
@@ -446,7 +463,7 @@ module ldg_ingress_framer
       end else begin
         hold_d      = HOLD_EMPTY;
         sync_d      = SYNC_HUNT;
-        tag_error_o = !hold_cancelled;
+        tag_error_o = 1'b1;
       end
     end
 
@@ -593,16 +610,46 @@ module ldg_ingress_framer
   ))
   else $error("ldg_ingress_framer: item changed before it was taken");
 
-  // A beat is taken at the port for the current job, or dropped while an abort runs
+  // A beat is taken at the port for the current job, or dropped after it waited a cycle with
+  // an aborted job's or a cancelled tag
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_i && in_ready_o |-> job_valid_i || (aborting_i && in_drop_i))
-  else $error("ldg_ingress_framer: beat taken with no current job and no abort to drop it");
+      in_valid_i && in_ready_o && !job_valid_i |-> $past(
+      in_valid_i && !in_ready_o && (in_drop_i || in_cancelled_i || cancel_start_q)
+  ))
+  else $error("ldg_ingress_framer: beat taken with no current job and nothing to drop it");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_q |-> in_valid_i)
   else $error("ldg_ingress_framer: beat to drop withdrawn before it was taken");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_q |-> in_valid_i && !in_sof_i)
-  else $error("ldg_ingress_framer: cancelled beat withdrawn or changed before it was dropped");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_q || cancel_start_q |-> in_valid_i)
+  else $error("ldg_ingress_framer: cancelled beat withdrawn before it was dropped");
+
+  // A waiting beat of a cancelled tag is dropped in the next cycle, unless it is a start beat
+  // that must end the running job or the last beat of an item offered before the cancel
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      open_q && in_valid_i && !in_ready_o && !offered_q &&
+      (in_sof_i ? start_cancelled && !running_d : in_cancelled_i) |=> in_ready_o && !in_fire)
+  else $error("ldg_ingress_framer: waiting beat of a cancelled tag not dropped");
+
+  // A start beat seen with its tag cancelled is never held, so it is the first beat of no job
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_load && in_sof_i |-> !start_cancelled)
+  else $error("ldg_ingress_framer: start beat of a cancelled tag held");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_counted |-> !start_cancelled)
+  else $error("ldg_ingress_framer: start beat of a cancelled tag taken as a first beat");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_beat_o |-> !hold_cancelled)
+  else $error("ldg_ingress_framer: held start beat of a cancelled tag taken as a first beat");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_q == HOLD_RAW && hold_cancelled |=> hold_q == HOLD_EMPTY)
+  else $error("ldg_ingress_framer: held start beat of a cancelled tag kept");
+
+  // Two jobs in flight never share a tag, so the tag of a job still taking input is never
+  // cancelled on its stream
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_i && started_q && pad_q == PAD_NONE && !timing_out |-> !cancelled_i[job_tag_i])
+  else $error("ldg_ingress_framer: running job's own tag cancelled");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !job_valid_i |=> idle_o || hold_q == HOLD_RAW)
