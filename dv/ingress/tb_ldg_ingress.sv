@@ -675,8 +675,23 @@ module tb_ldg_ingress;
     end
   endtask
 
-  // A beat is taken only for a loaded job, or dropped during an abort for an aborted job
-  function automatic bit beat_allowed(logic [TAG_W-1:0] tag);
+  // Tags cancelled on each stream (received vectors, channel, layer symbols), as the tasks
+  // below drive the cancel and uncancel ports and as the cases see input timeouts. A cancel
+  // counts from the cycle it is driven, and an uncancel from the cycle after, so that a beat
+  // dropped at either side of the boundary is allowed.
+  bit model_cancelled[3][2**TAG_W];
+  logic [2:0][TAG_W-1:0] port_tag;
+
+  assign port_tag = {sym.tuser.tag, chan.tuser.tag, rx.tuser.tag};
+
+  task automatic timed_out_on(input logic [1:0] stream, input logic [TAG_W-1:0] tag);
+    model_cancelled[stream][tag] = 1'b1;
+  endtask
+
+  // A beat is taken only for a loaded job, dropped during an abort for an aborted job, or
+  // dropped as a beat of a tag cancelled on its stream
+  function automatic bit beat_allowed(logic [1:0] stream, logic [TAG_W-1:0] tag);
+    if (model_cancelled[stream][tag]) return 1'b1;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       if (job_slots[slot].valid && !abort.slots[slot]) return 1'b1;
       if (abort.slots[slot] && job_slots[slot].tag == tag) return 1'b1;
@@ -686,13 +701,13 @@ module tb_ldg_ingress;
 
   always @(posedge clk) begin
     if (!rst_n && (rx_tready || chan_tready || sym_tready)) fail("stream ready in reset");
-    if (rst_n && rx.tvalid && rx_tready && !beat_allowed(rx.tuser.tag)) begin
+    if (rst_n && rx.tvalid && rx_tready && !beat_allowed(0, rx.tuser.tag)) begin
       fail($sformatf("received-vector beat of tag %0d taken with no job for it", rx.tuser.tag));
     end
-    if (rst_n && chan.tvalid && chan_tready && !beat_allowed(chan.tuser.tag)) begin
+    if (rst_n && chan.tvalid && chan_tready && !beat_allowed(1, chan.tuser.tag)) begin
       fail($sformatf("channel beat of tag %0d taken with no job for it", chan.tuser.tag));
     end
-    if (rst_n && sym.tvalid && sym_tready && !beat_allowed(sym.tuser.tag)) begin
+    if (rst_n && sym.tvalid && sym_tready && !beat_allowed(2, sym.tuser.tag)) begin
       fail($sformatf("layer-symbol beat of tag %0d taken with no job for it", sym.tuser.tag));
     end
     if (rst_n && re_valid && re_ready) check_re();
@@ -745,6 +760,26 @@ module tb_ldg_ingress;
     if (rst_n && timeout) begin
       timeouts_seen <= timeouts_seen + 1;
       timeout_cycle <= longint'(cycle);
+    end
+  end
+
+  // A beat of a tag cancelled on its stream never waits at the port for a job. With no job
+  // loaded it is dropped in the cycle after it arrives.
+  int cancelled_wait[3];
+
+  always @(posedge clk) begin
+    for (int stream = 0; stream < 3; stream++) begin
+      if (rst_n && port_valid[stream] && !port_ready[stream] &&
+          model_cancelled[stream][port_tag[stream]] &&
+          !job_slots[0].valid && !job_slots[1].valid) begin
+        cancelled_wait[stream] <= cancelled_wait[stream] + 1;
+        if (cancelled_wait[stream] == 1) begin
+          fail($sformatf("stream %0d: beat of cancelled tag %0d waits with no job loaded", stream,
+                         port_tag[stream]));
+        end
+      end else begin
+        cancelled_wait[stream] <= 0;
+      end
     end
   end
 
@@ -834,6 +869,7 @@ module tb_ldg_ingress;
     @(negedge clk);
     cancel_valid = 1'b1;
     cancel_tag   = tag;
+    for (int stream = 0; stream < 3; stream++) model_cancelled[stream][tag] = 1'b1;
     @(negedge clk);
     cancel_valid = 1'b0;
   endtask
@@ -861,6 +897,7 @@ module tb_ldg_ingress;
         job_slots[s].valid = 1'b0;
         cancel_valid = 1'b1;
         cancel_tag = job_slots[s].tag;
+        for (int stream = 0; stream < 3; stream++) model_cancelled[stream][job_slots[s].tag] = 1'b1;
         @(negedge clk);
         cancel_valid = 1'b0;
       end
@@ -965,22 +1002,25 @@ module tb_ldg_ingress;
     uncancel_tag   = tag;
     @(negedge clk);
     uncancel_valid = 1'b0;
+    for (int stream = 0; stream < 3; stream++) model_cancelled[stream][tag] = 1'b0;
   endtask
 
-  // Load as the job engine accepts a descriptor, which uncancels the job's tag in the same cycle
+  // Load as the job engine accepts a descriptor: the job shows in its slot in the cycle after
+  // the acceptance, together with the uncancel of its tag
   task automatic load_accepted(input job_t value, output int slot);
     load(value, slot);
     uncancel_valid = 1'b1;
     uncancel_tag   = value.tag;
     @(negedge clk);
     uncancel_valid = 1'b0;
+    for (int stream = 0; stream < 3; stream++) model_cancelled[stream][value.tag] = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
   // Start beats inside a job and beats of cancelled tags
   // ---------------------------------------------------------------------------
 
-  localparam string StreamCases[30] = '{
+  localparam string StreamCases[35] = '{
       "late_next_cut_rx",
       "late_next_reused_tag_rx",
       "late_next_sym",
@@ -1010,10 +1050,15 @@ module tb_ldg_ingress;
       "abort_start_tlast_sym",
       "abort_start_no_tlast_sym",
       "start_tlast_rx",
-      "start_no_tlast_sym"
+      "start_no_tlast_sym",
+      "cancelled_start_no_job",
+      "held_start_rejected_no_job",
+      "cancel_boundary_rx",
+      "cancelled_start_in_job_rx",
+      "cancelled_start_waits_sym"
   };
 
-  localparam string TimeoutCases[10] = '{
+  localparam string TimeoutCases[11] = '{
       "timeout_lost_start_rx",
       "timeout_sym",
       "timeout_lost_start_chan",
@@ -1023,7 +1068,8 @@ module tb_ldg_ingress;
       "timeout_cut_rx",
       "timeout_cut_stalled_rx",
       "timeout_cut_chan",
-      "timeout_abort"
+      "timeout_abort",
+      "timeout_late_first_rx"
   };
 
   string only_case;
@@ -1140,6 +1186,7 @@ module tb_ldg_ingress;
     bit last;
     int timeouts_base;
     longint set_cycle;
+    longint held_cycle;
 
     $display("ingress: case %s", name);
     case (name)
@@ -1172,26 +1219,31 @@ module tb_ldg_ingress;
       end
 
       // As above in place of the last RE's first beat, with the next job's tag still cancelled
-      // from an earlier descriptor. The held beat and the job's second beat wait for the job,
-      // whose acceptance uncancels the tag, and both are then taken.
+      // from an earlier descriptor. The start beat ends the job with one tag error and is then
+      // dropped instead of held, and the beat after it is dropped as it arrives although no job
+      // is loaded. Job 103, whose acceptance uncancels the tag, takes only the input sent after
+      // that acceptance.
       "late_next_reused_tag_rx": begin
         cancel(8'd103);
         first = stimulus::make_job(102, MODE_MMSE, 2, ANT_32, 2, 1, 1, 8, 0);
         load(first, slot_a);
+        clear_start_counts();
         stim.clean_channel(first, slot_a);
         saturations = stim.rx_vector(first, slot_a, 0, 0, 1'b1, 1'b0);
-        raw_next = stim.random_vector();
-        exponent_next = stim.random_exponent('0);
-        stim.push_rx(raw_next[HalfAnt-1:0], 1'b1, 103, exponent_next, 1'b0);
-        stim.push_rx(raw_next[MAX_ANT-1:HalfAnt], 1'b0, 103, '0, 1'b1);
+        stim.push_rx({32{stim.next_random()}}, 1'b1, 103, stim.random_exponent('0), 1'b0);
+        stim.push_rx({32{stim.next_random()}}, 1'b0, 103, '0, 1'b1);
         stim.expect_zero_re(first, slot_a, 0, 1);
         finish(slot_a, saturations, 0, 1);
         wait_cycles(10);
-        check(!rx_tready && rx.tvalid && rx.tuser.tag == 8'd103 && stim.rx_beats.size() == 0,
-              "second beat of a job not yet accepted not waiting at the port");
+        check(!rx.tvalid && stim.rx_beats.size() == 0 && start_count[0] == 1 &&
+                  first_count[0] == 1, $sformatf(
+              "beats of a cancelled tag left at the port or held: %0d start beats, %0d first beats",
+              start_count[0],
+              first_count[0]
+              ));
         second = stimulus::make_job(103, MODE_MMSE, 2, ANT_64, 1, 1, 1, 12, 0);
         load_accepted(second, slot_b);
-        saturations = stim.expect_rx(second, slot_b, 0, 0, raw_next, exponent_next);
+        saturations = stim.clean_uplink(second, slot_b);
         stim.clean_channel(second, slot_b);
         finish(slot_b, saturations, 0, 0);
       end
@@ -1351,10 +1403,10 @@ module tb_ldg_ingress;
         finish(slot_b, saturations_second, 0, 1);
       end
 
-      // Beats without sof of an aborted job, sent after the abort, wait behind the held first
-      // beat of a job not yet accepted. Once that job is loaded they are dropped, and its own
-      // second beat completes its RE. The beats come without gaps, so each one after a drop
-      // arrives fresh at the port.
+      // Beats without sof of an aborted job, sent after the abort behind the held first beat of
+      // a job not yet accepted, are dropped as they arrive although no job is loaded. The held
+      // job's own second beat then waits for its job, which it completes once loaded. The beats
+      // come without gaps, so each one after a drop arrives fresh at the port.
       "aborted_behind_held_rx": begin
         gap_percent = 0;
         first = stimulus::make_job(130, MODE_MMSE, 2, ANT_32, 2, 1, 1, 80, 0);
@@ -1376,8 +1428,8 @@ module tb_ldg_ingress;
         end
         stim.push_rx(raw_next[MAX_ANT-1:HalfAnt], 1'b0, 131, '0, 1'b1);
         wait_cycles(20);
-        check(!rx_tready && rx.tvalid && rx.tuser.tag == 8'd130,
-              "beat of the aborted job taken with no job loaded");
+        check(!rx_tready && rx.tvalid && rx.tuser.tag == 8'd131 && stim.rx_beats.size() == 0,
+              "beats of the aborted job not dropped ahead of the held job's second beat");
         second = stimulus::make_job(131, MODE_MMSE, 2, ANT_64, 1, 1, 1, 84, 0);
         load_accepted(second, slot_b);
         saturations = stim.expect_rx(second, slot_b, 0, 0, raw_next, exponent_next);
@@ -1420,8 +1472,8 @@ module tb_ldg_ingress;
         gap_percent = 25;
       end
 
-      // Channel: beats without sof of a rejected descriptor's tag wait behind the held first
-      // beat of a job not yet accepted, and are dropped once that job is loaded
+      // Channel: beats without sof of a rejected descriptor's tag behind the held first beat of
+      // a job not yet accepted are dropped as they arrive
       "rejected_behind_held_chan": begin
         gap_percent = 0;
         cancel(8'd136);
@@ -1644,6 +1696,165 @@ module tb_ldg_ingress;
         finish(slot_a, 0, 0, 0);
         ready_percent = 70;
         gap_percent   = 25;
+      end
+
+      // Tags cancelled with no job loaded. Job 176 is aborted before any of its input arrives,
+      // and the descriptor of tag 177 is rejected. Their input then arrives on all three streams
+      // and every beat, start beats included, is dropped as it arrives and counted nowhere. Job
+      // 178 counts no tag error for them, and job 176 again, with its input sent after its
+      // acceptance, is taken.
+      "cancelled_start_no_job": begin
+        gap_percent = 0;
+        first = stimulus::make_job(176, MODE_DOWNLINK, 2, ANT_16, 2, 1, 1, 184, 0);
+        load(first, slot_a);
+        wait_cycles(3);
+        abort_start(2'(1 << slot_a), 1'b1);
+        check_aborted(slot_a, 1'b0, 0, 0);
+        abort_end(2'(1 << slot_a));
+        cancel(8'd177);
+        clear_start_counts();
+        stim.stray_sym(176, 2);
+        stim.stray_chan(176, 3);
+        stim.stray_rx(176, 2);
+        stim.stray_rx(177, 3);
+        stim.stray_chan(177, 2);
+        stim.stray_sym(177, 3);
+        wait_sources(200);
+        wait_cycles(4);
+        check(stats[0] == '0 && stats[1] == '0 && start_count[0] == 0 && start_count[1] == 0 &&
+                  start_count[2] == 0,
+              "beats of cancelled tags counted or held with no job loaded");
+        second = stimulus::make_job(178, MODE_MMSE, 2, ANT_32, 2, 1, 1, 188, 0);
+        load(second, slot_b);
+        saturations = stim.clean_uplink(second, slot_b);
+        stim.clean_channel(second, slot_b);
+        finish(slot_b, saturations, 0, 0);
+        third = stimulus::make_job(176, MODE_DOWNLINK, 2, ANT_16, 2, 1, 1, 192, 0);
+        load_accepted(third, slot_c);
+        stim.clean_downlink(third, slot_c);
+        stim.clean_channel(third, slot_c);
+        finish(slot_c, 0, 0, 0);
+        gap_percent = 25;
+      end
+
+      // The start beat of job 180, not yet accepted, cuts the last RE of job 179 and is held.
+      // Job 179 ends and no job is loaded. Job 180's descriptor is then rejected, which drops
+      // the held beat at once, so job 180 accepted later takes only its input sent after that.
+      "held_start_rejected_no_job": begin
+        first = stimulus::make_job(179, MODE_MMSE, 2, ANT_64, 2, 1, 1, 196, 0);
+        load(first, slot_a);
+        clear_start_counts();
+        stim.clean_channel(first, slot_a);
+        saturations = stim.rx_vector(first, slot_a, 0, 0, 1'b1, 1'b0);
+        saturations += stim.rx_cut(first, slot_a, 0, 1, 1'b0);
+        stim.push_rx({32{stim.next_random()}}, 1'b1, 180, stim.random_exponent('0), 1'b0);
+        finish(slot_a, saturations, 1, 1);
+        wait_cycles(4);
+        check(start_count[0] == 2 && first_count[0] == 1 && !rx.tvalid,
+              "start beat of job 180 not taken into the hold register");
+        held_cycle = start_cycle[0];
+        cancel(8'd180);
+        wait_cycles(4);
+        second = stimulus::make_job(180, MODE_MMSE, 2, ANT_32, 1, 2, 1, 200, 0);
+        load_accepted(second, slot_b);
+        saturations = stim.clean_uplink(second, slot_b);
+        stim.clean_channel(second, slot_b);
+        finish(slot_b, saturations, 0, 0);
+        check(first_count[0] == 2 && first_start_cycle[0] != held_cycle, $sformatf(
+              "job 180 started from the start beat held before its rejection (cycle %0d)",
+              held_cycle
+              ));
+      end
+
+      // The cycle in which the tag is uncancelled, with job 181 showing in its slot, is the
+      // boundary. A start beat of the cancelled tag that reaches the port one cycle earlier is
+      // dropped, in that cycle, and the job's own start beat right behind it is its first beat.
+      // For job 182 the own start beat reaches the port in the uncancel cycle itself and is
+      // taken.
+      "cancel_boundary_rx": begin
+        gap_percent = 0;
+        ready_percent = 100;
+        cancel(8'd181);
+        cancel(8'd182);
+        first = stimulus::make_job(181, MODE_MMSE, 2, ANT_32, 1, 1, 1, 204, 0);
+        slot_a = next_slot;
+        @(negedge clk);
+        stim.push_rx({32{stim.next_random()}}, 1'b1, 181, stim.random_exponent('0), 1'b0);
+        saturations = stim.clean_uplink(first, slot_a);
+        @(negedge clk);
+        check(rx.tvalid && !rx_tready && rx.tuser.sof && stim.rx_beats.size() == 2,
+              "stale start beat not at the port one cycle ahead of the uncancel");
+        load_accepted(first, slot_a);
+        stim.clean_channel(first, slot_a);
+        finish(slot_a, saturations, 0, 0);
+        second = stimulus::make_job(182, MODE_MMSE, 2, ANT_32, 1, 1, 1, 208, 0);
+        slot_b = next_slot;
+        @(negedge clk);
+        saturations = stim.clean_uplink(second, slot_b);
+        load_accepted(second, slot_b);
+        stim.clean_channel(second, slot_b);
+        finish(slot_b, saturations, 0, 0);
+        ready_percent = 70;
+        gap_percent   = 25;
+      end
+
+      // A start beat of cancelled tag 184 cuts RE 1 of six of job 183, which ends with one
+      // framing and one tag error, and the beat is dropped at once. The sink stalls, so job 183
+      // is still being padded when job 184 is accepted, and job 184 takes only its own input.
+      "cancelled_start_in_job_rx": begin
+        cancel(8'd184);
+        first = stimulus::make_job(183, MODE_MMSE, 2, ANT_64, 3, 1, 2, 212, 0);
+        load(first, slot_a);
+        stim.clean_channel(first, slot_a);
+        saturations = stim.rx_vector(first, slot_a, 0, 0, 1'b1, 1'b0);
+        saturations += stim.rx_cut(first, slot_a, 0, 1, 1'b0);
+        stim.push_rx({32{stim.next_random()}}, 1'b1, 184, stim.random_exponent('0), 1'b0);
+        stim.expect_zero_res(first, slot_a, 0, 2);
+        wait (stim.rx_beats.size() == 0 && !rx.tvalid);
+        ready_percent = 0;
+        wait_cycles(2);
+        check(stim.res_left[slot_a] > 0, "job 183 padded before job 184 was accepted");
+        second = stimulus::make_job(184, MODE_MMSE, 2, ANT_32, 2, 1, 1, 216, 0);
+        load_accepted(second, slot_b);
+        saturations_second = stim.clean_uplink(second, slot_b);
+        stim.clean_channel(second, slot_b);
+        ready_percent = 70;
+        finish(slot_a, saturations, 1, 1);
+        finish(slot_b, saturations_second, 0, 0);
+      end
+
+      // Layer symbols: a start beat of cancelled tag 186 waits at the port in place of item 1 of
+      // three of job 185 while the sink stalls, and job 186 is accepted meanwhile. The beat then
+      // ends job 185 with one tag error and is dropped, because its tag was cancelled while it
+      // waited, and job 186 takes only its own input.
+      "cancelled_start_waits_sym": begin
+        gap_percent = 0;
+        cancel(8'd186);
+        first = stimulus::make_job(185, MODE_DOWNLINK, 3, ANT_16, 3, 1, 1, 220, 0);
+        load(first, slot_a);
+        stim.clean_channel(first, slot_a);
+        symbols = layer_vec_t'(stim.random_vector());
+        stim.push_sym(symbols, 1'b1, 185, 1'b0);
+        stim.expect_sym(first, slot_a, 0, 0, symbols);
+        wait_items(slot_a);
+        ready_percent = 0;
+        wait_cycles(2);
+        stim.push_sym(layer_vec_t'(stim.random_vector()), 1'b1, 186, 1'b0);
+        stim.expect_sym(first, slot_a, 0, 1, '0);
+        stim.expect_sym(first, slot_a, 0, 2, '0);
+        wait (sym.tvalid && sym.tuser.tag == 8'd186);
+        wait_cycles(3);
+        check(sym.tvalid && sym.tuser.tag == 8'd186 && !sym_tready,
+              "start beat inside the job not waiting for the sink");
+        second = stimulus::make_job(186, MODE_DOWNLINK, 2, ANT_16, 2, 1, 1, 224, 0);
+        load_accepted(second, slot_b);
+        wait_cycles(3);
+        stim.clean_downlink(second, slot_b);
+        stim.clean_channel(second, slot_b);
+        ready_percent = 70;
+        finish(slot_a, 0, 0, 1);
+        finish(slot_b, 0, 0, 0);
+        gap_percent = 25;
       end
 
       // An early TLAST counts the item it cuts and every item it pads in the cycle its beat is
@@ -1914,6 +2125,7 @@ module tb_ldg_ingress;
         stim.mark_dropped(0);
         stim.expect_zero_res(first, slot_a, 0, 0);
         wait_timeouts(timeouts_base + 1);
+        timed_out_on(0, 8'd200);
         stim.push_rx({32{stim.next_random()}}, 1'b0, 200, '0, 1'b1);
         stim.mark_dropped(0);
         saturations_second = stim.clean_uplink(second, slot_b);
@@ -1923,8 +2135,9 @@ module tb_ldg_ingress;
       end
 
       // Layer symbols: job 202 stops after two of its four items and is completed with zeros.
-      // The job's late start beat is then a wrong-tag beat of job 203, whose own first beat is
-      // lost, so job 203 ends by the timeout too. Job 205 is taken after both.
+      // Its tag is then cancelled on the layer symbols, so its late start beat is dropped
+      // uncounted while job 203 waits. Job 203's own first beat is lost, so it ends by the
+      // timeout too. Job 205 is taken after both.
       "timeout_sym": begin
         start_timeout_case(20, timeouts_base);
         first  = stimulus::make_job(202, MODE_DOWNLINK, 3, ANT_16, 4, 1, 1, 208, 0);
@@ -1941,15 +2154,17 @@ module tb_ldg_ingress;
           for (int c = 0; c < 2; c++) stim.expect_sym(second, slot_b, s, c, '0);
         end
         wait_timeouts(timeouts_base + 1);
+        timed_out_on(2, 8'd202);
         stim.push_sym(layer_vec_t'(stim.random_vector()), 1'b1, 202, 1'b0);
         stim.mark_dropped(2);
         finish(slot_a, 0, 0, 0, 1'b1);
         wait_timeouts(timeouts_base + 2);
+        timed_out_on(2, 8'd203);
         third = stimulus::make_job(205, MODE_DOWNLINK, 2, ANT_16, 1, 1, 1, 216, 0);
         load(third, slot_c);
         stim.clean_channel(third, slot_c);
         stim.clean_downlink(third, slot_c);
-        finish(slot_b, 0, 0, 1, 1'b1);
+        finish(slot_b, 0, 0, 0, 1'b1);
         finish(slot_c, 0, 0, 0);
         end_timeout_case();
       end
@@ -1972,6 +2187,7 @@ module tb_ldg_ingress;
           for (int u = 0; u < 2; u++) stim.expect_padded_col(first, slot_a, j, u);
         end
         wait_timeouts(timeouts_base + 1);
+        timed_out_on(1, 8'd206);
         stim.clean_channel(second, slot_b);
         finish(slot_a, saturations, 0, 0, 1'b1);
         finish(slot_b, saturations_second, 0, 0);
@@ -2098,6 +2314,7 @@ module tb_ldg_ingress;
         saturations += stim.rx_cut(first, slot_a, 0, 1, 1'b0);
         stim.expect_zero_res(first, slot_a, 0, 2);
         wait_timeouts(timeouts_base + 1);
+        timed_out_on(0, 8'd214);
         stim.push_rx({32{stim.next_random()}}, 1'b0, 214, '0, 1'b0);
         stim.mark_dropped(0);
         saturations_second = stim.clean_uplink(second, slot_b);
@@ -2107,7 +2324,8 @@ module tb_ldg_ingress;
       end
 
       // As above with the sink not ready in the cycle the input ends. The cut RE stays offered,
-      // and a beat of the job that arrives meanwhile is not taken for it.
+      // and a beat of the job that arrives meanwhile is dropped, its tag being cancelled on the
+      // received vectors, instead of completing it.
       "timeout_cut_stalled_rx": begin
         start_timeout_case(16, timeouts_base);
         first  = stimulus::make_job(216, MODE_MMSE, 2, ANT_64, 3, 1, 2, 260, 0);
@@ -2119,14 +2337,16 @@ module tb_ldg_ingress;
         wait_idle(0, 15);
         ready_percent = 0;
         wait_timeouts(timeouts_base + 1);
+        timed_out_on(0, 8'd216);
         stim.push_rx({32{stim.next_random()}}, 1'b0, 216, '0, 1'b1);
         stim.mark_dropped(0);
         kept = 1'b1;
         repeat (10) begin
           @(negedge clk);
-          kept &= re_valid && re.subcarrier == 1 && rx.tvalid && !rx_tready;
+          kept &= re_valid && re.subcarrier == 1;
         end
-        check(kept, "RE cut by the timeout not offered, or a later beat taken for it");
+        check(kept && !rx.tvalid && stim.rx_beats.size() == 0,
+              "RE cut by the timeout not offered, or a later beat of the job not dropped");
         ready_percent = 100;
         saturations_second = stim.clean_uplink(second, slot_b);
         finish(slot_a, saturations, 1, 0, 1'b1);
@@ -2151,6 +2371,7 @@ module tb_ldg_ingress;
         stim.expect_col(first, slot_a, 0, 2, '0, bundle_exp);
         for (int u = 0; u < 3; u++) stim.expect_padded_col(first, slot_a, 1, u);
         wait_timeouts(timeouts_base + 1);
+        timed_out_on(1, 8'd218);
         stim.clean_channel(second, slot_b);
         finish(slot_a, saturations, 1, 0, 1'b1);
         finish(slot_b, saturations_second, 0, 0);
@@ -2199,6 +2420,47 @@ module tb_ldg_ingress;
         end_timeout_case();
       end
 
+      // Received vectors: job 226's input ends by the timeout before its first beat while its
+      // channel is still being sent. The tag is cancelled on the received vectors only, so the
+      // last channel column, sent after the timeout, is still taken. The job's late start beat
+      // and its second beat are dropped uncounted while job 227 waits for its first beat. Job
+      // 226 accepted again, which clears the cancel, takes its input.
+      "timeout_late_first_rx": begin
+        start_timeout_case(24, timeouts_base);
+        first = stimulus::make_job(226, MODE_MMSE, 2, ANT_64, 1, 2, 1, 232, 0);
+        load(first, slot_a);
+        stim.expect_zero_res(first, slot_a, 0, 0);
+        bundle_exp = stim.random_exponent('0);
+        stim.channel_column(first, slot_a, 0, 0, bundle_exp, 1'b1, 1'b0);
+        stim.channel_column(first, slot_a, 0, 1, bundle_exp, 1'b0, 1'b1);
+        wait_idle(1, 16);
+        bundle_exp = stim.random_exponent('0);
+        stim.channel_column(first, slot_a, 1, 0, bundle_exp, 1'b0, 1'b0);
+        wait_timeouts(timeouts_base + 1);
+        timed_out_on(0, 8'd226);
+        stim.channel_column(first, slot_a, 1, 1, bundle_exp, 1'b0, 1'b1);
+        wait_columns(slot_a);
+        check(timeouts_seen == timeouts_base + 1, "channel of job 226 ended by the timeout");
+        second = stimulus::make_job(227, MODE_MMSE, 2, ANT_32, 1, 1, 1, 236, 0);
+        load(second, slot_b);
+        stim.clean_channel(second, slot_b);
+        wait_cycles(4);
+        stim.push_rx({32{stim.next_random()}}, 1'b1, 226, stim.random_exponent('0), 1'b0);
+        stim.mark_dropped(0);
+        stim.push_rx({32{stim.next_random()}}, 1'b0, 226, '0, 1'b1);
+        stim.mark_dropped(0);
+        saturations_second = stim.clean_uplink(second, slot_b);
+        finish(slot_a, 0, 0, 0, 1'b1);
+        finish(slot_b, saturations_second, 0, 0);
+        third = stimulus::make_job(226, MODE_MMSE, 2, ANT_64, 1, 1, 1, 240, 0);
+        load_accepted(third, slot_c);
+        saturations_third = stim.clean_uplink(third, slot_c);
+        stim.clean_channel(third, slot_c);
+        finish(slot_c, saturations_third, 0, 0);
+        check(timeouts_seen == timeouts_base + 1, "input timeout after job 226's tag was cleared");
+        end_timeout_case();
+      end
+
       default: fail($sformatf("no case %s", name));
     endcase
   endtask
@@ -2221,8 +2483,6 @@ module tb_ldg_ingress;
     column_t raw_next;
     exp_t exponent_next;
     longint held_start_cycle;
-    wide_in_t waiting_beat;
-    bit kept;
 
     rst_n = 1'b0;
     cycle = 0;
@@ -2530,6 +2790,7 @@ module tb_ldg_ingress;
     rst_n = 1'b0;
     job_slots = '0;
     next_slot = 0;
+    model_cancelled = '{default: 1'b0};
     stim.flush();
     wait_cycles(3);
     @(negedge clk);
@@ -2701,8 +2962,8 @@ module tb_ldg_ingress;
         ));
 
     // Beats of an aborted job sent without a gap through the end of the abort. The beat offered
-    // in the cycle the abort ends is not taken until the next job is loaded, and is then dropped
-    // without being counted.
+    // in the cycle the abort ends is dropped in the next cycle as a beat of a cancelled tag,
+    // although no job is loaded, and is not counted.
     gap_percent = 0;
     first = stimulus::make_job(80, MODE_MMSE, 2, ANT_64, 2, 1, 2, 230, 0);
     load(first, slot_a);
@@ -2716,13 +2977,9 @@ module tb_ldg_ingress;
     end
     check_aborted(slot_a, 1'b1, 0, 0);
     abort_end(2'(1 << slot_a), 1'b1);
-    waiting_beat = rx;
-    kept = 1'b1;
-    repeat (12) begin
-      @(negedge clk);
-      kept &= !rx_tready && rx == waiting_beat;
-    end
-    check(kept, "beat of an aborted job taken after the abort ended with no job loaded");
+    repeat (2) @(negedge clk);
+    check(!rx.tvalid && stats[0] == '0 && stats[1] == '0,
+          "beat of an aborted job left waiting or counted after the abort with no job loaded");
     second = stimulus::make_job(81, MODE_MMSE, 2, ANT_32, 2, 1, 1, 240, 1);
     load(second, slot_b);
     saturations = stim.clean_uplink(second, slot_b);
@@ -2731,9 +2988,9 @@ module tb_ldg_ingress;
     gap_percent = 25;
 
     // As above, behind the held first beat of a job not yet accepted, with start beats of the
-    // aborted job that carry another exponent. The held beat keeps its exponent. Once its job
-    // is loaded, the start beat left waiting cuts the job's only RE and ends the job with one
-    // tag error. Its own tag is cancelled, so it is then dropped without counting.
+    // aborted job that carry another exponent. They are dropped as they arrive, start flag and
+    // all, although no job is loaded, and the held beat keeps its exponent. Once its job is
+    // loaded, the job takes the held beat and its own second beat.
     gap_percent = 0;
     first = stimulus::make_job(82, MODE_MMSE, 2, ANT_32, 2, 1, 1, 250, 0);
     load(first, slot_a);
@@ -2754,20 +3011,15 @@ module tb_ldg_ingress;
     for (int b = 0; b < 60; b++) stim.push_rx({32{stim.next_random()}}, 1'b1, 82, 8'sd12, 1'b0);
     check_aborted(slot_a, 1'b1, 1, 1);
     abort_end(2'(1 << slot_a), 1'b1);
-    waiting_beat = rx;
-    kept = 1'b1;
-    repeat (12) begin
-      @(negedge clk);
-      kept &= !rx_tready && rx == waiting_beat;
-    end
-    check(kept, "start beat of an aborted job taken after the abort ended with no job loaded");
+    repeat (2) @(negedge clk);
+    check(!rx.tvalid && !rx_tready && stats[0] == '0 && stats[1] == '0,
+          "start beat of an aborted job left waiting or counted after the abort with no job");
     second = stimulus::make_job(83, MODE_MMSE, 2, ANT_64, 1, 1, 1, 260, 0);
     load(second, slot_b);
-    raw_next[MAX_ANT-1:HalfAnt] = '0;
     saturations = stim.expect_rx(second, slot_b, 0, 0, raw_next, exponent_next);
-    stim.push_rx({32{stim.next_random()}}, 1'b0, 83, 8'sd12, 1'b1);
+    stim.push_rx(raw_next[MAX_ANT-1:HalfAnt], 1'b0, 83, 8'sd12, 1'b1);
     stim.clean_channel(second, slot_b);
-    finish(slot_b, saturations, 1, 1);
+    finish(slot_b, saturations, 0, 0);
     gap_percent = 25;
     third = stimulus::make_job(84, MODE_MMSE, 1, ANT_16, 2, 1, 1, 270, 0);
     load(third, slot_c);
