@@ -992,21 +992,44 @@ because the beat cannot change before it is taken. TREADY therefore never
 depends on TUSER within a cycle, and a drain takes one beat every two
 cycles. Beats of jobs that are not yet accepted wait as before, and a start
 beat of such a job that is already held stays held over the abort. The
-engine cancels an aborted job's tag when it clears the job's valid bit, and
-after the abort the cancellation drops the job's late beats in front of the
-next job.
+engine cancels an aborted job's tag when it clears the job's valid bit,
+before the abort ends, and from then on the cancellation drops the job's
+late beats.
 
-A beat without a start-of-job flag whose tag is cancelled is dropped the
-same way when it waits at the port. When it arrives where it would
-complete an item, the framer holds the item's valid low instead, and the
-beat is taken and discarded if the sink is ready, or dropped by the
-registered match in the next cycle. The look-up of the cancelled bit (an
-8-bit select, with this cycle's cancel and uncancel compared apart) is
-then in series with the item valid, but never with TREADY, because neither
-the dispatcher's ``re_ready`` nor the channel buffer's column ready depends
-on the valid. A start beat held over an abort is dropped only if its tag is
-an aborted job's, so it is taken when the next descriptor reuses a
-cancelled tag.
+Each stream keeps its own 256-bit set of cancelled tags. The engine's
+cancel port (an abort or a rejected descriptor) sets a tag in all three
+sets, and its uncancel port (an accepted descriptor) clears it in all
+three. The input timeout sets the ended job's tag in the set of its own
+stream only, so a job whose received vectors timed out still takes its
+channel columns. A beat whose tag is cancelled on its stream is dropped in
+the same way as a beat of an aborted job, with or without a start-of-job
+flag and whether or not the stream has a current job, so a left-over beat
+never waits at the port for a later job with the same tag.
+
+The look-up of the cancelled bit is an 8-bit select from the stream's set,
+with this cycle's cancel and uncancel compared beside it, so it gives the
+set as it will be after the cycle. The engine shows an accepted job in its
+slot, and uncancels the job's tag, in the cycle after the acceptance. A
+beat that waited at the port before that cycle matched the old set and is
+dropped in it, and a beat that arrives in that cycle is the new job's. The
+timeout's own update is seen only from the next cycle, which is early
+enough because the stream takes no beat while the ended job is padded.
+
+When a beat of a cancelled tag arrives where it would complete an item,
+the framer holds the item's valid low instead, and the beat is taken and
+discarded if the sink is ready, or dropped by the registered match in the
+next cycle. The look-up is then in series with the item valid, but never
+with TREADY, because neither the dispatcher's ``re_ready`` nor the channel
+buffer's column ready depends on the valid.
+
+A start beat inside a running job is the one beat that the match does not
+drop, because it must end that job with its tag error. The framer marks it
+instead, and the mark stays while the beat waits for the sink. Once taken,
+the beat ends the job and is discarded rather than held, even if its tag
+was uncancelled in the meantime, so it never becomes the first beat of the
+new job. A start beat already in the hold register is dropped in the cycle
+after its tag is cancelled, also while no job is loaded or while the job it
+ended is still being padded.
 
 Once an item is offered with its last beat waiting at the port, it stays
 offered until the sink takes it, because the dispatcher plans admission

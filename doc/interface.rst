@@ -600,8 +600,10 @@ Cancelled tags
 A tag is cancelled on all three input streams when its job is aborted or
 its descriptor is rejected, and on one input stream when the input timeout
 ends its job's input on that stream. It stays cancelled on a stream until a
-descriptor with the same tag is accepted, and from the cycle after that
-acceptance its beats are the new job's. While a tag is cancelled on a
+descriptor with the same tag is accepted, at the clock edge at which
+DESC_CONS moves past that descriptor. A beat that first reaches the port
+after that edge is the new job's, and a beat that was already at the port
+before it is dropped. While a tag is cancelled on a
 stream, every beat with that tag that reaches the stream's port is dropped
 as the Errors table says, so a left-over beat of the ended job is dropped as
 it arrives and never waits for a later job. Aborted, rejected and timed-out

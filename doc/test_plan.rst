@@ -699,6 +699,44 @@ no tag error, and the layer symbols of job 1 are carried into the next
 epoch, whose jobs on the freed bundles are checked against the model. The
 case is in the ``ci`` group and passes on the current RTL.
 
+The ingress testbench checks the per-stream cancelled tags (interface
+specification, Cancelled tags) in the cases below, which ``make
+test-ingress`` runs. Throughout the run it also fails any beat of a tag
+cancelled on its stream that waits more than one cycle at the port while
+no job is loaded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - case
+     - stimulus and expected outcome
+   * - ``cancelled_start_no_job``
+     - input of an aborted job and of a rejected descriptor, start beats
+       included, on all three streams with no job loaded. Every beat is
+       dropped as it arrives and counted nowhere, and a job that reuses the
+       aborted tag takes its input sent after its acceptance
+   * - ``held_start_rejected_no_job``
+     - a held start beat of a job not yet accepted whose descriptor is then
+       rejected while no job is loaded. The beat is dropped, and the job
+       accepted later starts from its own first beat
+   * - ``cancel_boundary_rx``
+     - a start beat of a cancelled tag at the port one cycle before the
+       uncancel cycle is dropped, and a start beat that reaches the port in
+       the uncancel cycle is the new job's first beat
+   * - ``cancelled_start_in_job_rx``
+     - a start beat of a cancelled tag cuts a job, which counts one framing
+       and one tag error, and is dropped although the job with that tag is
+       accepted while the cut job is still padded
+   * - ``cancelled_start_waits_sym``
+     - the same on the layer symbols with the beat waiting for the sink
+       while its tag is uncancelled. It ends the job and is still dropped
+   * - ``timeout_late_first_rx``
+     - a job's received vectors end by the timeout while its channel is
+       still sent. The last channel column, sent after the timeout, is
+       taken, the job's late start beat is dropped uncounted while the next
+       job waits, and a later job with the same tag takes its input
+
 Input timeout
 -------------
 
