@@ -273,7 +273,7 @@ follow AXI4-Stream rules.
    * - job engine, ingress
      - ``cancel_tag``, ``uncancel_tag``
      - pulse
-     - a tag is cancelled (descriptor rejected) or accepted again
+     - a tag is cancelled (job aborted or descriptor rejected) or accepted again
 
 The lane
 --------
