@@ -142,7 +142,7 @@ checks each output bit against the model.
 - The dispatcher testbench's channel-buffer stand-in fills one to three cycles faster than the buffer, so its admission-wait figure is optimistic. `make perf` checks the bound on the real buffer.
 - `ldg_cmul`, `ldg_demap_layer`, `ldg_ingress_align`, `ldg_lane_delay` and `ldg_aborted_slots` have no assertions, because the first four are checked bit for bit through the model and the last serves other units' assertions.
 - Planted fault m052 (the LLR formatter's pack keeps one unit past each layer's last) is not in the table, because the extra unit is always zero, so no test at the ports can kill it, and the scoped proof compares keep flags, which differ.
-- The random soak does not reach channel-stream errors in cases that hold each job's received vectors for its channel, foreign start beats or error responses in an epoch that ends in an abort without a reset, the completion ring's 16-bit wrap (CPL_PROD restarts at 0 after a reset), or a tag reused after an abort, a rejection or an input timeout. Its generator sends no input timed against a descriptor's acceptance, which the limits of Cancelled tags (Interface specification) need. The `tag_leftover_*` top-level cases reach the reused tag after each kind of ended job.
+- The random soak does not reach channel-stream errors in cases that hold each job's received vectors for its channel, foreign start beats or error responses in an epoch that ends in an abort without a reset, the completion ring's 16-bit wrap (CPL_PROD restarts at 0 after a reset), or a tag reused after an abort, a rejection or an input timeout, which only the directed `tag_leftover_*` top-level cases reach.
 - After a job is aborted, rejected or ended by the input timeout, a later job with its tag must not send input before its descriptor is accepted, and late beats of the ended job must arrive before then (Interface specification, Cancelled tags). The block cannot tell the two jobs' beats apart by tag, so input sent early for the later job is dropped, and that job then waits for its first beat until the input timeout or an abort ends it.
 - The soak puts two ERRORs into one poll only as a record write error with the rejection behind it (`soak_525`), never as the two records of one descriptor rejected twice, because no seed of `soak_000` to `soak_999` times them into one poll.
 - The input timeout is not tested with a left-over beat dropped while the block holds TREADY low for the waiting job, because the top-level testbench cannot place a beat inside the block's own stall, nor with a cancelled-tag beat inside a job that has taken its first beat. Three planted timeout faults of the Test plan (the idle count not cleared, the count not restarted by the timeout's own cut, a waiting cancelled-tag beat left to the ordinary drop) fail no case, because each is masked at the ports by another restart or drop (read from the framer, not proved).
