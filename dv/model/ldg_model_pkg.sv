@@ -161,6 +161,11 @@ package ldg_model_pkg;
     bit open_end = 1'b0;
     protected bit cancelled_before[256];
 
+    // Beats that reach their port while their tag is cancelled on that stream, marked by the
+    // case, because the model has no time. Such a beat of an ended job is dropped uncounted even
+    // when a later job of this run takes the tag back.
+    bit ended[NUM_STREAMS][$];
+
     // Per job ingress results
     protected item_t items[NUM_STREAMS][$];
     protected int item_base[NUM_STREAMS][$];
@@ -195,6 +200,12 @@ package ldg_model_pkg;
 
     function void add_beat(int stream, in_beat_t beat);
       beats[stream].push_back(beat);
+      ended[stream].push_back(1'b0);
+    endfunction
+
+    function bit is_cancelled(int stream, int position);
+      if (position < ended[stream].size() && ended[stream][position]) return 1'b1;
+      return cancelled[beats[stream][position].user.tag];
     endfunction
 
     function bit is_accepted(int j);
@@ -310,6 +321,12 @@ package ldg_model_pkg;
           end
           if (position >= limit) break;
           beat = beats[stream][position];
+
+          // A beat of an ended job is dropped before any tag check
+          if (position < ended[stream].size() && ended[stream][position]) begin
+            position++;
+            continue;
+          end
           if (beat.user.sof && beat.user.tag == jobs[j].job.tag) begin
             found = 1'b1;
             break;
@@ -397,7 +414,7 @@ package ldg_model_pkg;
             end
 
             // A beat of a cancelled tag is never data
-            if (cancelled[beat.user.tag]) begin
+            if (is_cancelled(stream, position)) begin
               position++;
               continue;
             end
@@ -445,7 +462,7 @@ package ldg_model_pkg;
                   break;
                 end
                 position++;
-                if (cancelled[beats[stream][position-1].user.tag]) continue;
+                if (is_cancelled(stream, position - 1)) continue;
                 dropped++;
                 if (beats[stream][position-1].last) begin
                   run_open = 1'b0;
@@ -834,6 +851,7 @@ package ldg_model_pkg;
       part.cancelled = cancelled_before;
       part.jobs = jobs;
       part.beats = beats;
+      part.ended = ended;
       part.timeouts = timeouts;
       part.open_end = open_end;
       part.stream_end = taken;

@@ -84,6 +84,12 @@ COMMITTED = {
     "abort_cut_chan",
     "abort_cut_sym",
     "abort_stray_rx",
+    "tag_leftover_abort",
+    "tag_leftover_abort_ring4",
+    "tag_leftover_abort_up",
+    "tag_leftover_reject",
+    "tag_leftover_timeout",
+    "tag_leftover_timeout_up",
 }
 
 STREAM_INDEX = {"rx": 0, "chan": 1, "sym": 2}
@@ -2420,6 +2426,111 @@ def timeout_cancelled_count_held(name):
     """400 idle cycles before the rejected job's 80 beats and 400 after them. The drop neither
     holds nor restarts the count, which reaches 600 about 120 cycles into the second gap."""
     return cancelled_timeout_case(name, 40, 400, 400)
+
+
+# Left-over input of an ended job. The ended job has index 0, jobs of the other direction fill
+# the rest of the ring, and the next job of the ended job's direction has index 0 again, so it
+# takes the ended job's tag back. Its descriptor is posted only once the ended job's first beat
+# on its data stream has been on offer for LEFTOVER_HOLD cycles, and its own beats are sent
+# LEFTOVER_AFTER cycles after its descriptor read, as the interface specification asks of
+# software under Cancelled tags.
+LEFTOVER_HOLD = 300
+LEFTOVER_AFTER = 20
+
+
+def leftover_down(rng, index, bundle=0, **fields):
+    return downlink(rng, index, layers=2, iterations=3, antennas=16, bundle_size=2, bundle_count=1, symbols=2,
+                    first_bundle=144 + bundle, **fields)
+
+
+def leftover_up(rng, index, bundle=0, **fields):
+    return uplink(rng, index, layers=2, iterations=2, antennas=16, bundle_size=2, bundle_count=1, symbols=2,
+                  first_bundle=bundle, **fields)
+
+
+def leftover_case(name, kind, ended_maker, between_maker, ring):
+    """kind is abort, reject or timeout"""
+    result = new_case(name, "ci", desc_size=ring)
+    rng = rng_of(name)
+    ended = ended_maker(rng, 0, **({"raw_iterations": 0} if kind == "reject" else {}))
+    between = [between_maker(rng, index, bundle=index) for index in range(1, ring)]
+    again = ended_maker(rng, 0, bundle=ring)
+    data = "rx" if ended.uplink else "sym"
+    if kind == "abort":
+        aborted = Epoch()
+        aborted.add(ended, rng, send=False)
+        result.epochs.append(aborted)
+        epoch = Epoch(kind="abort", at=("cycle", 0, 0, 0, 200))
+        epoch.add_beats(ended, rng)
+    else:
+        epoch = Epoch()
+        epoch.add(ended, rng)
+    ended_beats = {stream: len(epoch.beats[stream]) for stream in ("chan", data)}
+    for job in between:
+        epoch.add(job, rng)
+    own = {stream: len(epoch.beats[stream]) for stream in ("chan", data)}
+    epoch.add(again, rng)
+    reference = len(epoch.jobs) - 1
+    epoch.pauses = [(stream, position, LEFTOVER_AFTER, reference) for stream, position in own.items()]
+    if kind == "reject":
+        epoch.pauses += [("chan", 0, 100, 0), (data, 0, 100, 0)]
+    if kind == "timeout":
+        epoch.pauses.append((data, 0, 500, 0))
+        epoch.timeouts = {data: [0]}
+        epoch.timeout_writes = [(data, 0, 30, 0, 100), (data, 0, 400, 0, 0)]
+        epoch.ended = [(data, 0, ended_beats[data])]
+    else:
+        epoch.ended = [(stream, 0, count) for stream, count in ended_beats.items()]
+    result.knobs.update(late_desc=reference, late_desc_epoch=1 if kind == "abort" else 0,
+                        late_desc_stream=STREAM_INDEX[data], late_desc_beat=0, late_desc_delay=LEFTOVER_HOLD)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def tag_leftover_abort(name):
+    """DESC_SIZE 2. Downlink job 0 is aborted before any of its input arrives, and its channel and
+    layer symbols come after ABORT_DONE, where they are dropped as beats of a cancelled tag. Uplink
+    job 1 runs, then downlink job 0 again, computed from its own layer symbols."""
+    return leftover_case(name, "abort", leftover_down, leftover_up, 2)
+
+
+@case()
+def tag_leftover_abort_ring4(name):
+    """As tag_leftover_abort with DESC_SIZE 4 and three uplink jobs between"""
+    return leftover_case(name, "abort", leftover_down, leftover_up, 4)
+
+
+@case()
+def tag_leftover_abort_up(name):
+    """As tag_leftover_abort for an aborted uplink job whose received vectors come after
+    ABORT_DONE, with a downlink job between"""
+    return leftover_case(name, "abort", leftover_up, leftover_down, 2)
+
+
+@case()
+def tag_leftover_reject(name):
+    """DESC_SIZE 2. Downlink descriptor 0 is rejected (K = 0) and its input comes 100 cycles after
+    its read. DESC_CONS is moved to 1 and RESTART written, uplink job 1 runs, then a valid downlink
+    job 0, computed from its own layer symbols."""
+    return leftover_case(name, "reject", leftover_down, leftover_up, 2)
+
+
+@case()
+def tag_leftover_timeout(name):
+    """DESC_SIZE 2. INPUT_TIMEOUT is written to 100 after downlink job 0 is accepted and back to 0
+    later. Job 0's channel is sent and its layer symbols are held, so the timeout zero-fills it
+    (flag bit 5) and cancels tag 0 on the layer-symbol stream. Its layer symbols then come and are
+    dropped uncounted. Uplink job 1 runs, then downlink job 0 again, computed from its own layer
+    symbols."""
+    return leftover_case(name, "timeout", leftover_down, leftover_up, 2)
+
+
+@case()
+def tag_leftover_timeout_up(name):
+    """As tag_leftover_timeout for uplink job 0, whose received vectors come after the timeout,
+    with DESC_SIZE 4 and three downlink jobs between"""
+    return leftover_case(name, "timeout", leftover_up, leftover_down, 4)
 
 
 @case()

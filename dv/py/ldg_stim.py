@@ -398,6 +398,9 @@ class Epoch:
     pauses: list = field(default_factory=list)
     # INPUT_TIMEOUT writes placed as the gaps are, as (stream, position, cycles, reference, value)
     timeout_writes: list = field(default_factory=list)
+    # Beats of an aborted, rejected or timed-out job that reach the port while their tag is
+    # cancelled, as (stream, position, count)
+    ended: list = field(default_factory=list)
 
     def add(self, job, rng, send=True):
         self.jobs.append(job)
@@ -445,6 +448,8 @@ class Case:
                     out.write(f"pause {stream} {position} {cycles} {reference}\n")
                 for stream, position, cycles, reference, value in epoch.timeout_writes:
                     out.write(f"timeout_write {stream} {position} {cycles} {reference} {value}\n")
+                for stream, position, count in epoch.ended:
+                    out.write(f"ended {stream} {position} {count}\n")
                 for job in epoch.jobs:
                     out.write(f"desc {job.index} {int.from_bytes(job.descriptor(), 'little'):0128x}\n")
                 for stream in ("chan", "rx", "sym"):

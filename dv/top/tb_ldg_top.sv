@@ -57,6 +57,11 @@ module tb_ldg_top;
     int write_cycles[$];
     int write_ref[$];
     int write_value[$];
+    // Beats of an aborted, rejected or timed-out job that reach the port while their tag is
+    // cancelled, as runs of beat positions of the epoch, placed before the acceptance of any
+    // later job with the same tag
+    int ended_position[NUM_STREAMS][$];
+    int ended_count[NUM_STREAMS][$];
     epoch_data previous;
   endclass
 
@@ -305,6 +310,13 @@ module tb_ldg_top;
           epoch.pause_position[stream].push_back(index);
           epoch.pause_cycles[stream].push_back(value);
           epoch.pause_ref[stream].push_back(job);
+        end
+        "ended": begin
+          rc = $fscanf(fd, "%s %d %d", name, index, value);
+          if (rc != 3 || epoch == null || value < 1) $fatal(1, "bad ended line in %s", path);
+          stream = (name == "rx") ? STREAM_RX : (name == "chan") ? STREAM_CHAN : STREAM_SYM;
+          epoch.ended_position[stream].push_back(index);
+          epoch.ended_count[stream].push_back(value);
         end
         "timeout_write": begin
           rc = $fscanf(fd, "%s %d %d %d %d", name, index, value, reference, written);
@@ -1787,9 +1799,10 @@ module tb_ldg_top;
   // A table written between two acceptances applies from the second job on
   bit bit_order_pending = 1'b0;
 
-  // In the first epoch, descriptors from position late_desc on are posted only once beat
-  // late_desc_beat of stream late_desc_stream has been offered for late_desc_delay cycles, so
-  // that the beat waits for a descriptor that is not yet accepted
+  // In epoch late_desc_epoch (the first unless the case says otherwise), descriptors from
+  // position late_desc on are posted only once beat late_desc_beat of stream late_desc_stream
+  // has been offered for late_desc_delay cycles, so that the beat waits for a descriptor that is
+  // not yet accepted, or an ended job's beats reach the port before its tag is taken back
   bit late_released = 1'b1;
   longint late_offered = -1;
 
@@ -2106,6 +2119,86 @@ module tb_ldg_top;
     end
   endfunction
 
+  // The epoch's job that takes back the tag of beats marked as ended: its first accepted job with
+  // that tag after the tag was cancelled by an abort, a rejection or the input timeout, or -1
+  function automatic int tag_taker(int tag);
+    bit ended;
+    int position;
+    ended = cancelled_carry[tag];
+    foreach (model.jobs[j]) begin
+      if (int'(model.jobs[j].job.tag) != tag) continue;
+      position = model.record_position(j);
+      if (!model.is_accepted(j) ||
+          (position >= 0 && model.records[position].flags[FLAG_INPUT_TIMEOUT])) begin
+        ended = 1'b1;
+      end else if (ended) begin
+        return j;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A beat marked as ended must carry a tag that is cancelled when it arrives, or the case
+  // would hide a beat that the block has to take
+  function automatic void check_ended_tags();
+    int tag;
+    bit known;
+    int position;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      foreach (model.ended[s][p]) begin
+        if (!model.ended[s][p]) continue;
+        tag = int'(model.beats[s][p].user.tag);
+        known = cancelled_carry[tag];
+        foreach (model.jobs[j]) begin
+          if (int'(model.jobs[j].job.tag) != tag) continue;
+          position = model.record_position(j);
+          if (!model.is_accepted(j) ||
+              (position >= 0 && model.records[position].flags[FLAG_INPUT_TIMEOUT]))
+            known = 1'b1;
+        end
+        if (!known) begin
+          fail($sformatf("stream %0d beat %0d marked as ended, tag %0d not cancelled", s, p, tag));
+        end
+      end
+    end
+  endfunction
+
+  // Every beat marked as ended is dropped as it arrives, so it must have left its port before
+  // the descriptor read of the job that takes its tag back ended
+  function automatic void check_ended_dropped();
+    int tag;
+    int taker;
+    int id;
+    longint read_end;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      foreach (model.ended[s][p]) begin
+        if (!model.ended[s][p]) continue;
+        tag = int'(model.beats[s][p].user.tag);
+        taker = tag_taker(tag);
+        if (taker < 0) continue;
+        if (read_base + taker >= read_done.size()) begin
+          fail($sformatf("no descriptor read for job %0d, which takes back tag %0d",
+                         model.jobs[taker].index, tag));
+          continue;
+        end
+        read_end = read_done[read_base+taker];
+        id = source_base[s] + p;
+        if (!taken_cycle[s].exists(id) || taken_cycle[s][id] >= read_end) begin
+          fail($sformatf(
+               "stream %0d beat %0d (tag %0d) of an ended job %s, after the read of descriptor %0d ended at cycle %0d",
+               s,
+               p,
+               tag,
+               taken_cycle[s].exists(id) ? $sformatf("taken at cycle %0d", taken_cycle[s][id]) :
+               "never taken",
+               model.jobs[taker].index,
+               read_end
+               ));
+        end
+      end
+    end
+  endfunction
+
   function automatic void build_model(epoch_data epoch);
     record_t counts;
     model = new();
@@ -2133,9 +2226,17 @@ module tb_ldg_top;
       foreach (epoch.timeouts[s][n]) begin
         model.timeouts[s].push_back(epoch.carry[s] + epoch.timeouts[s][n]);
       end
+      foreach (epoch.ended_position[s][n]) begin
+        for (int p = 0; p < epoch.ended_count[s][n]; p++) begin
+          if (epoch.carry[s] + epoch.ended_position[s][n] + p >= model.beats[s].size())
+            $fatal(1, "ended beats past the end of stream %0d", s);
+          model.ended[s][epoch.carry[s]+epoch.ended_position[s][n]+p] = 1'b1;
+        end
+      end
     end
     model.run();
     foreach (model.unused_timeouts[n]) fail($sformatf("model: %s", model.unused_timeouts[n]));
+    check_ended_tags();
     check_case_records();
     check_carried(epoch);
 
@@ -2772,7 +2873,7 @@ module tb_ldg_top;
     end
 
     bit_order_pending = have_bit_order && knob("bit_order_from", 0) > 0;
-    late_released = !(e == 0 && knob("late_desc", -1) >= 0);
+    late_released = !(e == knob("late_desc_epoch", 0) && knob("late_desc", -1) >= 0);
     late_offered = -1;
     if (after_reset) begin
       posted = 0;
@@ -2961,6 +3062,7 @@ module tb_ldg_top;
         stop = 1'b1;
       end
     end
+    if (!aborting && epoch_complete()) check_ended_dropped();
     watched = null;
   endtask
 
