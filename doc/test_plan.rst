@@ -857,10 +857,11 @@ drop or write that is meant to cut leaves at least 200 cycles between the
 count reaching INPUT_TIMEOUT and the next beat the job could take. Source
 gaps of 10% add a few cycles at most, so the margins are wide. The timeout cases
 that expect a cut fail on an RTL whose ingress has no timeout, because the
-waiting job then never ends and the watchdog stops the case. Beats of an
-ended job that come after the timeout are sent only while the next job of
-the same stream has been accepted, because the specification does not say
-where they wait while no job of their stream is accepted.
+waiting job then never ends and the watchdog stops the case. In these
+cases, beats of an ended job that come after the timeout are sent only
+while the next job of the same stream has been accepted. The cases under
+Left-over input of an ended job send them while no job of their stream is
+accepted.
 
 No top-level case drops a left-over beat while the block holds TREADY low
 for the waiting job itself, where the count holds, because the testbench
@@ -941,6 +942,72 @@ job's input restarts the count too. A waiting beat of a cancelled tag left
 to the ordinary drop survives because a beat without a start flag is
 dropped anyway while the job waits for its first beat. The reasons given
 are readings of the framer, not proofs.
+
+Left-over input of an ended job
+-------------------------------
+
+An aborted job, a rejected descriptor and a job ended by the input timeout
+cancel their tag, and a beat of that tag is dropped uncounted as it reaches
+its port, whether or not the stream has a current job. The tag stays
+cancelled until a descriptor with the same tag is accepted (interface
+specification, Cancelled tags). The cases below send the ended job's input
+only after the job has ended, run jobs of the other direction, and then
+bring the tag back with the next job of the ended job's direction at ring
+index 0 again. Software keeps to the two limits that the specification
+sets. The new job's descriptor is posted only once the ended job's first
+beat on its RE stream has been on offer for 300 cycles (knob
+``late_desc``, which can also act in the epoch after an abort), and the new
+job's own beats are sent 20 cycles after its descriptor read.
+
+The model has no notion of time, so the case marks the ended job's beats
+that arrive while their tag is cancelled (case line ``ended``). The model
+drops a marked beat before any tag check and counts it nowhere, even when
+a later job of the epoch has taken the tag back. The testbench checks that
+every marked beat carries a tag that an abort, a rejection or a timeout of
+the run has cancelled, and that the block took the beat before the
+descriptor read of the job that takes the tag back ended. Every output
+beat and record is checked against the model as in any other case. The
+jobs are small (U = 2, B = 16, one bundle of two subcarriers, two
+symbols).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - case
+     - stimulus
+   * - ``tag_leftover_abort``
+     - DESC_SIZE 2. Downlink job 0 is aborted 200 cycles after its
+       descriptor is posted, before any of its input has arrived. Its
+       channel columns and layer symbols come after ABORT_DONE, then uplink
+       job 1 runs, then downlink job 0 again
+   * - ``tag_leftover_abort_ring4``
+     - as above with DESC_SIZE 4 and uplink jobs 1 to 3 between
+   * - ``tag_leftover_abort_up``
+     - as ``tag_leftover_abort`` for an aborted uplink job 0, whose
+       received vectors come after ABORT_DONE, with downlink job 1 between
+   * - ``tag_leftover_reject``
+     - DESC_SIZE 2. Downlink descriptor 0 is rejected (K = 0) and its input
+       comes 100 cycles after its read. Software moves DESC_CONS to 1 and
+       writes RESTART, uplink job 1 runs, then a valid downlink job 0
+   * - ``tag_leftover_timeout``
+     - DESC_SIZE 2. INPUT_TIMEOUT is written to 100 30 cycles after
+       downlink job 0's descriptor read and back to 0 370 cycles later.
+       Job 0's channel is sent and its layer symbols are held until 500
+       cycles after the read, so the timeout zero-fills job 0 (status 0,
+       flag bit 5) and cancels tag 0 on the layer-symbol stream. Uplink
+       job 1 and downlink job 0 follow
+   * - ``tag_leftover_timeout_up``
+     - as above for uplink job 0, whose received vectors are held, with
+       DESC_SIZE 4 and downlink jobs 1 to 3 between
+
+The six cases are in the ``ci`` group and fail on the current RTL. The
+ended job's first beat on its RE stream waits at the port while no job of
+that stream is accepted, and the job that takes the tag back takes it and
+the beats behind it as its own, so every output beat of that job differs.
+With the ended job's beats sent without a start-of-job flag and with a tag
+that no job uses, and left unmarked, each case passed on the current RTL,
+which checks the rest of its stimulus. That variant is not in the suite.
 
 Ring sizes
 ----------
