@@ -165,6 +165,9 @@ package ldg_model_pkg;
     // case, because the model has no time. Such a beat of an ended job is dropped uncounted even
     // when a later job of this run takes the tag back.
     bit ended[NUM_STREAMS][$];
+    // Beats of a timed-out job's tag that come after the timeout, left unmarked by the case, where
+    // the model would count or take them
+    string unmarked_ended[$];
 
     // Per job ingress results
     protected item_t items[NUM_STREAMS][$];
@@ -201,6 +204,14 @@ package ldg_model_pkg;
     function void add_beat(int stream, in_beat_t beat);
       beats[stream].push_back(beat);
       ended[stream].push_back(1'b0);
+    endfunction
+
+    function void note_unmarked(int stream, int position);
+      unmarked_ended.push_back($sformatf(
+                               "stream %0d beat %0d has the tag of a job that the timeout ended and is not marked as ended",
+                               stream,
+                               position
+                               ));
     endfunction
 
     function bit is_cancelled(int stream, int position);
@@ -265,6 +276,7 @@ package ldg_model_pkg;
       bit cut;
       bit run_open;
       bit timed;
+      bit timed_tag[256];
       int pending[$];
       in_beat_t beat;
       beat_use_t use_entry;
@@ -293,8 +305,10 @@ package ldg_model_pkg;
       pending = timeouts[stream];
       pending.sort();
       position = 0;
+      for (int tag = 0; tag < 256; tag++) timed_tag[tag] = 1'b0;
       foreach (order[n]) begin
         j = order[n];
+        timed_tag[jobs[j].job.tag] = 1'b0;
         item_base[stream][j] = items[stream].size();
         framing_of(j, stream, item_beats, packet_items, packets);
         if (stopped && !partial) begin
@@ -334,6 +348,7 @@ package ldg_model_pkg;
           if (beat.user.sof && int'(beat.user.tag) == next_tag) break;
 
           // Only a dropped first beat of another job counts, unless that job was cancelled
+          if (beat.user.sof && timed_tag[beat.user.tag]) note_unmarked(stream, position);
           if (beat.user.sof && !cancelled[beat.user.tag]) begin
             tag_errors[j]++;
             tag_flag[j] = 1'b1;
@@ -345,6 +360,7 @@ package ldg_model_pkg;
         // tag error
         if (timed) begin
           timed_out[j] = 1'b1;
+          timed_tag[jobs[j].job.tag] = 1'b1;
           for (int i = 0; i < packets * packet_items; i++) items[stream].push_back(blank);
           continue;
         end
@@ -418,6 +434,7 @@ package ldg_model_pkg;
               position++;
               continue;
             end
+            if (timed_tag[beat.user.tag]) note_unmarked(stream, position);
 
             if (k % item_beats == 0) begin
               item = blank;
@@ -463,6 +480,9 @@ package ldg_model_pkg;
                 end
                 position++;
                 if (is_cancelled(stream, position - 1)) continue;
+                if (timed_tag[beats[stream][position-1].user.tag]) begin
+                  note_unmarked(stream, position - 1);
+                end
                 dropped++;
                 if (beats[stream][position-1].last) begin
                   run_open = 1'b0;
@@ -483,6 +503,7 @@ package ldg_model_pkg;
         if (cut) begin
           if (timed) begin
             timed_out[j] = 1'b1;
+            timed_tag[jobs[j].job.tag] = 1'b1;
           end else begin
             tag_flag[j] = 1'b1;
             tag_errors[j]++;

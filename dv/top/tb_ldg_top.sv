@@ -2236,6 +2236,7 @@ module tb_ldg_top;
     end
     model.run();
     foreach (model.unused_timeouts[n]) fail($sformatf("model: %s", model.unused_timeouts[n]));
+    foreach (model.unmarked_ended[n]) fail($sformatf("model: %s", model.unmarked_ended[n]));
     check_ended_tags();
     check_case_records();
     check_carried(epoch);
