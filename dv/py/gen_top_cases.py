@@ -2092,6 +2092,10 @@ def axi_write_decerr(name):
 TIMEOUT = 600
 
 
+def job_beats(epoch, stream, index):
+    return sum(1 for beat in epoch.beats[stream] if beat.job == index)
+
+
 def lost_start_timeout_case(name, first, followers):
     """Job 0's first beat on its data stream has lost its start-of-job flag and the jobs after it
     take their data from the other stream, so only the input timeout can end job 0's wait. Its
@@ -2131,8 +2135,9 @@ def timeout_lost_start_mode_change_down(name):
 
 def late_timeout_case(name, position, reference):
     """Uplink jobs 0 and 1, with job 0's received vectors held from beat `position` on for 900
-    cycles, so INPUT_TIMEOUT 600 ends job 0's input there. The beats of job 0 that come later are
-    dropped while job 1 waits for its first beat."""
+    cycles, so INPUT_TIMEOUT 600 ends job 0's input there and cancels tag 0 on the stream. The
+    beats of job 0 that come later are dropped uncounted as they arrive, while job 1 waits for its
+    first beat."""
     result = new_case(name, "ci", input_timeout=TIMEOUT)
     rng = rng_of(name)
     epoch = Epoch()
@@ -2140,6 +2145,7 @@ def late_timeout_case(name, position, reference):
     epoch.add(uplink_small(rng, 1, first_bundle=6), rng)
     epoch.timeouts = {"rx": [position]}
     epoch.pauses = [("rx", position, TIMEOUT + 300, reference)]
+    epoch.ended = [("rx", position, job_beats(epoch, "rx", 0) - position)]
     result.epochs.append(epoch)
     return result
 
@@ -2155,8 +2161,8 @@ def timeout_cut_mid_re(name):
 @case()
 def timeout_late_first_beat(name):
     """Job 0's first beat comes 900 cycles after its descriptor read, so the timeout has zero-filled
-    job 0 and job 1 waits. The late first beat is a wrong-tag beat of job 1 (one tag error), and
-    job 0's other beats are dropped uncounted."""
+    job 0 and job 1 waits. Tag 0 is cancelled on the received-vector stream, so the late first beat
+    is dropped uncounted like job 0's other beats, and job 1 runs whole with no tag error."""
     return late_timeout_case(name, 0, 0)
 
 
@@ -2367,8 +2373,9 @@ def timeout_abort_leftover(name):
     among them, are released 20 cycles after job 2's descriptor read and dropped one a cycle ahead
     of job 2's beats. Job 2 could take a beat in each of those cycles, so they count toward its
     timeout: INPUT_TIMEOUT 600 zero-fills job 2 with flag bit 5 about 280 cycles before the drop
-    ends. Job 3 then waits behind it, drops the rest and job 2's beats, and counts one tag error
-    for job 2's late start beat. Job 1's start beat, of a cancelled tag, counts none."""
+    ends and cancels tag 2 on the stream. Job 3 then waits behind it and drops the rest, and job
+    2's beats, its start beat included, are dropped uncounted. Job 1's start beat, of a tag the
+    abort cancelled, counts no tag error either, so job 3 runs whole with none."""
     result = new_case(name, "ci", input_timeout=TIMEOUT, rx_gap=0)
     rng = rng_of(name)
     before = Epoch()
@@ -2383,6 +2390,7 @@ def timeout_abort_leftover(name):
     leftover = len(before.beats["rx"]) - kept
     after.pauses = [("rx", -leftover, 20, 0)]
     after.timeouts = {"rx": [0]}
+    after.ended = [("rx", 0, job_beats(after, "rx", 2))]
     result.epochs += [before, after]
     return result
 
@@ -2391,8 +2399,8 @@ def cancelled_timeout_case(name, rejected_res, before, after):
     """Uplink job 0, a rejected descriptor 1 (K = 0) whose received vectors are sent, and jobs 2
     and 3 fetched after RESTART. The rejected job's beats wait until `before` cycles after job 2's
     descriptor read and are dropped one a cycle while job 2 waits for its first beat, which comes
-    `after` cycles behind them. Job 2 is cut by the timeout before that beat, so the beat is a
-    wrong-tag beat of job 3."""
+    `after` cycles behind them. Job 2 is cut by the timeout before that beat, which cancels tag 2
+    on the stream, so job 2's beats are dropped uncounted and job 3 counts no tag error."""
     result = new_case(name, "ci", input_timeout=TIMEOUT, rx_gap=0, irq_recheck=1)
     rng = rng_of(name)
     epoch = Epoch()
@@ -2409,6 +2417,7 @@ def cancelled_timeout_case(name, rejected_res, before, after):
     if after > 0:
         epoch.pauses.append(("rx", resume, after, -1))
     epoch.timeouts = {"rx": [resume]}
+    epoch.ended = [("rx", resume, job_beats(epoch, "rx", 2))]
     result.epochs.append(epoch)
     return result
 
