@@ -559,12 +559,15 @@ A beat with sof set is never taken as data. Once a job has taken its first
 beat, any later start beat ends the job's input whatever its tag, and the
 job is completed with zeros, counts exactly one tag error and counts one
 framing error if the beat cuts an item (interface specification, Errors).
-The beat is then held as the first beat of the next job on the stream. Once
-that job's descriptor is accepted, the beat is taken if its tag is the
-job's, dropped silently if its tag is cancelled and otherwise dropped into
-that job's tag_errors. A beat without sof of a cancelled tag is dropped
-silently wherever it arrives, so a beat of an aborted job never becomes data
-of the job behind it.
+The beat is then held. If its tag is cancelled on the stream, it is dropped
+silently at once. Otherwise it is the first beat of the next job on the
+stream, and once that job's descriptor is accepted, the beat is taken if
+its tag is the job's and otherwise dropped into that job's tag_errors. Any
+other beat of a cancelled tag, with or without sof, is dropped silently as
+it arrives, whether or not the stream has a current job (interface
+specification, Cancelled tags). So a beat of an aborted, rejected or
+timed-out job never becomes data of the job behind it and never waits for
+a later job.
 
 Two testbench features reach these corners. The knob ``late_desc`` holds
 back the descriptors from a given position until a given beat has been
@@ -717,9 +720,20 @@ that point as a start beat that ends the job, except that the job gets
 flag bit 5 and no tag error. A job still waiting for its first beat is
 zero-filled in full, and an item cut short is completed with zeros and
 counted once in framing_errors. A named timeout that ends no job fails the
-case. A case can also hold a beat at its source for a given number of
-cycles after the beat before it was taken or after one of the epoch's
-descriptor reads ended. The block's idle count starts when the job is
+case.
+
+The timeout also cancels the job's tag on that stream, so every beat of the
+job that comes later, its first beat included, is dropped uncounted as it
+arrives (interface specification, Cancelled tags). The model has no time,
+so the case marks these beats with the line ``ended`` (see Left-over input
+of an ended job), and the model drops them before any tag check. A later
+beat with the timed-out job's tag that the case leaves unmarked fails the
+case where the model would count it as a tag or framing error or take it as
+data, so no case can expect a tag error for such a beat.
+
+A case can also hold a beat at its source for a given number of cycles
+after the beat before it was taken or after one of the epoch's descriptor
+reads ended. The block's idle count starts when the job is
 accepted, a few cycles after its read ends, so a gap counted from the read
 is a little longer than the idle count it gives.
 
@@ -759,9 +773,9 @@ beat, which gives the same outcome.
    * - ``timeout_late_first_beat``
      - the same jobs, with job 0's first beat held until 900 cycles after
        its descriptor read
-     - job 0 is zero-filled in full with flag bit 5. Its late first beat
-       counts one tag error in job 1, and its other beats are dropped
-       uncounted
+     - job 0 is zero-filled in full with flag bit 5. Tag 0 is then
+       cancelled on the stream, so its late first beat is dropped uncounted
+       like its other beats, and job 1 matches the model with no tag error
    * - ``timeout_gaps_not_cut``
      - INPUT_TIMEOUT 600 and gaps of 500 cycles before the first beat
        after three descriptor reads, inside a two-beat vector and column,
@@ -836,8 +850,9 @@ beat, which gives the same outcome.
      - the drop counts toward job 2's timeout, which zero-fills job 2 in
        full with flag bit 5 about 280 cycles before the drop ends. The
        left-over beats never become data and job 1's start beat counts no
-       tag error. Job 2's late start beat counts one tag error in job 3,
-       which runs whole
+       tag error. Job 2's beats, its late start beat included, are dropped
+       uncounted as beats of a cancelled tag, and job 3 runs whole with no
+       tag error
    * - ``timeout_cancelled_leftover``
      - INPUT_TIMEOUT 600. A rejected descriptor's 800 received-vector beats
        come 20 cycles after the descriptor read of job 2, which is fetched
@@ -849,8 +864,8 @@ beat, which gives the same outcome.
        first beat, with job 3 behind it
      - the drop neither holds nor restarts the count, which reaches 600
        about 120 cycles into the second gap. Job 2 is zero-filled in full
-       with flag bit 5, and its late first beat counts one tag error in
-       job 3
+       with flag bit 5, its late first beat and the rest of its beats are
+       dropped uncounted, and job 3 runs whole with no tag error
 
 The case's gaps stay at least 100 cycles short of the timeout, and a gap,
 drop or write that is meant to cut leaves at least 200 cycles between the
@@ -870,11 +885,18 @@ cannot place a beat inside a stall of the block.
 In the two reset cases the testbench reads IRQ_STATUS just before it
 asserts the reset, because a timeout shortly before a reset leaves no
 record. The eight cases from ``timeout_lowered_above_count`` on are in the
-``ci`` group and pass on the current RTL. They were run against faults
-planted in a copy of the RTL, which are not part of the mutant table, and
-every row gives the cases that failed as they stand now. A run counts a
-design assertion as a failure, and where only the design's assertion
-caught a fault the row says so.
+``ci`` group. The five up to ``timeout_reset_after_cut`` pass on the current
+RTL. ``timeout_abort_leftover``, ``timeout_cancelled_leftover`` and
+``timeout_cancelled_count_held`` fail on it, as ``timeout_late_first_beat``
+does, because its ingress takes the timed-out job's late first beat as a
+wrong-tag beat of the next job, whose record then shows one tag error and
+flag bit 1 that the model does not expect. The eight cases were run against
+faults planted in a copy of the RTL, which are not part of the mutant
+table, and every row gives the cases that failed. For the three left-over
+cases those runs used the expectation that the late first beat counts one
+tag error in job 3, and they have not been repeated with the current one.
+A run counts a design assertion as a failure, and where only the design's
+assertion caught a fault the row says so.
 
 .. list-table::
    :header-rows: 1

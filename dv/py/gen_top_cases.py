@@ -1228,8 +1228,8 @@ def tag_lost_start_mode_change(name):
     """Uplink job 0's first received-vector beat has no start-of-job flag and job 1 is a downlink
     job, whose first beat comes on the layer-symbol stream and so cannot end job 0's wait. Both
     jobs wait until the abort, 300 cycles after job 0's last channel beat, and record status 3 with
-    no RE. Job 1's layer symbols, cancelled by the abort, still wait at the port and are dropped
-    once the next jobs run on the freed bundles."""
+    no RE. Job 1's layer symbols have a tag that the abort cancelled, so they are dropped uncounted
+    and the next epoch's model, which carries them, gives them to no job."""
     result = new_case(name, "ci", stream_delay=300)
     rng = rng_of(name)
     before = Epoch()
