@@ -559,12 +559,15 @@ A beat with sof set is never taken as data. Once a job has taken its first
 beat, any later start beat ends the job's input whatever its tag, and the
 job is completed with zeros, counts exactly one tag error and counts one
 framing error if the beat cuts an item (interface specification, Errors).
-The beat is then held as the first beat of the next job on the stream. Once
-that job's descriptor is accepted, the beat is taken if its tag is the
-job's, dropped silently if its tag is cancelled and otherwise dropped into
-that job's tag_errors. A beat without sof of a cancelled tag is dropped
-silently wherever it arrives, so a beat of an aborted job never becomes data
-of the job behind it.
+The beat is then held. If its tag is cancelled on the stream, it is dropped
+silently at once. Otherwise it is the first beat of the next job on the
+stream, and once that job's descriptor is accepted, the beat is taken if
+its tag is the job's and otherwise dropped into that job's tag_errors. Any
+other beat of a cancelled tag, with or without sof, is dropped silently as
+it arrives, whether or not the stream has a current job (interface
+specification, Cancelled tags). So a beat of an aborted, rejected or
+timed-out job never becomes data of the job behind it and never waits for
+a later job.
 
 Two testbench features reach these corners. The knob ``late_desc`` holds
 back the descriptors from a given position until a given beat has been
@@ -755,9 +758,20 @@ that point as a start beat that ends the job, except that the job gets
 flag bit 5 and no tag error. A job still waiting for its first beat is
 zero-filled in full, and an item cut short is completed with zeros and
 counted once in framing_errors. A named timeout that ends no job fails the
-case. A case can also hold a beat at its source for a given number of
-cycles after the beat before it was taken or after one of the epoch's
-descriptor reads ended. The block's idle count starts when the job is
+case.
+
+The timeout also cancels the job's tag on that stream, so every beat of the
+job that comes later, its first beat included, is dropped uncounted as it
+arrives (interface specification, Cancelled tags). The model has no time,
+so the case marks these beats with the line ``ended`` (see Left-over input
+of an ended job), and the model drops them before any tag check. A later
+beat with the timed-out job's tag that the case leaves unmarked fails the
+case where the model would count it as a tag or framing error or take it as
+data, so no case can expect a tag error for such a beat.
+
+A case can also hold a beat at its source for a given number of cycles
+after the beat before it was taken or after one of the epoch's descriptor
+reads ended. The block's idle count starts when the job is
 accepted, a few cycles after its read ends, so a gap counted from the read
 is a little longer than the idle count it gives.
 
@@ -797,9 +811,9 @@ beat, which gives the same outcome.
    * - ``timeout_late_first_beat``
      - the same jobs, with job 0's first beat held until 900 cycles after
        its descriptor read
-     - job 0 is zero-filled in full with flag bit 5. Its late first beat
-       counts one tag error in job 1, and its other beats are dropped
-       uncounted
+     - job 0 is zero-filled in full with flag bit 5. Tag 0 is then
+       cancelled on the stream, so its late first beat is dropped uncounted
+       like its other beats, and job 1 matches the model with no tag error
    * - ``timeout_gaps_not_cut``
      - INPUT_TIMEOUT 600 and gaps of 500 cycles before the first beat
        after three descriptor reads, inside a two-beat vector and column,
@@ -874,8 +888,9 @@ beat, which gives the same outcome.
      - the drop counts toward job 2's timeout, which zero-fills job 2 in
        full with flag bit 5 about 280 cycles before the drop ends. The
        left-over beats never become data and job 1's start beat counts no
-       tag error. Job 2's late start beat counts one tag error in job 3,
-       which runs whole
+       tag error. Job 2's beats, its late start beat included, are dropped
+       uncounted as beats of a cancelled tag, and job 3 runs whole with no
+       tag error
    * - ``timeout_cancelled_leftover``
      - INPUT_TIMEOUT 600. A rejected descriptor's 800 received-vector beats
        come 20 cycles after the descriptor read of job 2, which is fetched
@@ -887,18 +902,19 @@ beat, which gives the same outcome.
        first beat, with job 3 behind it
      - the drop neither holds nor restarts the count, which reaches 600
        about 120 cycles into the second gap. Job 2 is zero-filled in full
-       with flag bit 5, and its late first beat counts one tag error in
-       job 3
+       with flag bit 5, its late first beat and the rest of its beats are
+       dropped uncounted, and job 3 runs whole with no tag error
 
 The case's gaps stay at least 100 cycles short of the timeout, and a gap,
 drop or write that is meant to cut leaves at least 200 cycles between the
 count reaching INPUT_TIMEOUT and the next beat the job could take. Source
 gaps of 10% add a few cycles at most, so the margins are wide. The timeout cases
 that expect a cut fail on an RTL whose ingress has no timeout, because the
-waiting job then never ends and the watchdog stops the case. Beats of an
-ended job that come after the timeout are sent only while the next job of
-the same stream has been accepted, because the specification does not say
-where they wait while no job of their stream is accepted.
+waiting job then never ends and the watchdog stops the case. In these
+cases, beats of an ended job that come after the timeout are sent only
+while the next job of the same stream has been accepted. The cases under
+Left-over input of an ended job send them while no job of their stream is
+accepted.
 
 No top-level case drops a left-over beat while the block holds TREADY low
 for the waiting job itself, where the count holds, because the testbench
@@ -907,11 +923,18 @@ cannot place a beat inside a stall of the block.
 In the two reset cases the testbench reads IRQ_STATUS just before it
 asserts the reset, because a timeout shortly before a reset leaves no
 record. The eight cases from ``timeout_lowered_above_count`` on are in the
-``ci`` group and pass on the current RTL. They were run against faults
-planted in a copy of the RTL, which are not part of the mutant table, and
-every row gives the cases that failed as they stand now. A run counts a
-design assertion as a failure, and where only the design's assertion
-caught a fault the row says so.
+``ci`` group. The five up to ``timeout_reset_after_cut`` pass on the current
+RTL. ``timeout_abort_leftover``, ``timeout_cancelled_leftover`` and
+``timeout_cancelled_count_held`` fail on it, as ``timeout_late_first_beat``
+does, because its ingress takes the timed-out job's late first beat as a
+wrong-tag beat of the next job, whose record then shows one tag error and
+flag bit 1 that the model does not expect. The eight cases were run against
+faults planted in a copy of the RTL, which are not part of the mutant
+table, and every row gives the cases that failed. For the three left-over
+cases those runs used the expectation that the late first beat counts one
+tag error in job 3, and they have not been repeated with the current one.
+A run counts a design assertion as a failure, and where only the design's
+assertion caught a fault the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -979,6 +1002,72 @@ job's input restarts the count too. A waiting beat of a cancelled tag left
 to the ordinary drop survives because a beat without a start flag is
 dropped anyway while the job waits for its first beat. The reasons given
 are readings of the framer, not proofs.
+
+Left-over input of an ended job
+-------------------------------
+
+An aborted job, a rejected descriptor and a job ended by the input timeout
+cancel their tag, and a beat of that tag is dropped uncounted as it reaches
+its port, whether or not the stream has a current job. The tag stays
+cancelled until a descriptor with the same tag is accepted (interface
+specification, Cancelled tags). The cases below send the ended job's input
+only after the job has ended, run jobs of the other direction, and then
+bring the tag back with the next job of the ended job's direction at ring
+index 0 again. Software keeps to the two limits that the specification
+sets. The new job's descriptor is posted only once the ended job's first
+beat on its RE stream has been on offer for 300 cycles (knob
+``late_desc``, which can also act in the epoch after an abort), and the new
+job's own beats are sent 20 cycles after its descriptor read.
+
+The model has no notion of time, so the case marks the ended job's beats
+that arrive while their tag is cancelled (case line ``ended``). The model
+drops a marked beat before any tag check and counts it nowhere, even when
+a later job of the epoch has taken the tag back. The testbench checks that
+every marked beat carries a tag that an abort, a rejection or a timeout of
+the run has cancelled, and that the block took the beat before the
+descriptor read of the job that takes the tag back ended. Every output
+beat and record is checked against the model as in any other case. The
+jobs are small (U = 2, B = 16, one bundle of two subcarriers, two
+symbols).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - case
+     - stimulus
+   * - ``tag_leftover_abort``
+     - DESC_SIZE 2. Downlink job 0 is aborted 200 cycles after its
+       descriptor is posted, before any of its input has arrived. Its
+       channel columns and layer symbols come after ABORT_DONE, then uplink
+       job 1 runs, then downlink job 0 again
+   * - ``tag_leftover_abort_ring4``
+     - as above with DESC_SIZE 4 and uplink jobs 1 to 3 between
+   * - ``tag_leftover_abort_up``
+     - as ``tag_leftover_abort`` for an aborted uplink job 0, whose
+       received vectors come after ABORT_DONE, with downlink job 1 between
+   * - ``tag_leftover_reject``
+     - DESC_SIZE 2. Downlink descriptor 0 is rejected (K = 0) and its input
+       comes 100 cycles after its read. Software moves DESC_CONS to 1 and
+       writes RESTART, uplink job 1 runs, then a valid downlink job 0
+   * - ``tag_leftover_timeout``
+     - DESC_SIZE 2. INPUT_TIMEOUT is written to 100 30 cycles after
+       downlink job 0's descriptor read and back to 0 370 cycles later.
+       Job 0's channel is sent and its layer symbols are held until 500
+       cycles after the read, so the timeout zero-fills job 0 (status 0,
+       flag bit 5) and cancels tag 0 on the layer-symbol stream. Uplink
+       job 1 and downlink job 0 follow
+   * - ``tag_leftover_timeout_up``
+     - as above for uplink job 0, whose received vectors are held, with
+       DESC_SIZE 4 and downlink jobs 1 to 3 between
+
+The six cases are in the ``ci`` group and fail on the current RTL. The
+ended job's first beat on its RE stream waits at the port while no job of
+that stream is accepted, and the job that takes the tag back takes it and
+the beats behind it as its own, so every output beat of that job differs.
+With the ended job's beats sent without a start-of-job flag and with a tag
+that no job uses, and left unmarked, each case passed on the current RTL,
+which checks the rest of its stimulus. That variant is not in the suite.
 
 Ring sizes
 ----------

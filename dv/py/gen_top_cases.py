@@ -84,6 +84,12 @@ COMMITTED = {
     "abort_cut_chan",
     "abort_cut_sym",
     "abort_stray_rx",
+    "tag_leftover_abort",
+    "tag_leftover_abort_ring4",
+    "tag_leftover_abort_up",
+    "tag_leftover_reject",
+    "tag_leftover_timeout",
+    "tag_leftover_timeout_up",
 }
 
 STREAM_INDEX = {"rx": 0, "chan": 1, "sym": 2}
@@ -1222,8 +1228,8 @@ def tag_lost_start_mode_change(name):
     """Uplink job 0's first received-vector beat has no start-of-job flag and job 1 is a downlink
     job, whose first beat comes on the layer-symbol stream and so cannot end job 0's wait. Both
     jobs wait until the abort, 300 cycles after job 0's last channel beat, and record status 3 with
-    no RE. Job 1's layer symbols, cancelled by the abort, still wait at the port and are dropped
-    once the next jobs run on the freed bundles."""
+    no RE. Job 1's layer symbols have a tag that the abort cancelled, so they are dropped uncounted
+    and the next epoch's model, which carries them, gives them to no job."""
     result = new_case(name, "ci", stream_delay=300)
     rng = rng_of(name)
     before = Epoch()
@@ -2086,6 +2092,10 @@ def axi_write_decerr(name):
 TIMEOUT = 600
 
 
+def job_beats(epoch, stream, index):
+    return sum(1 for beat in epoch.beats[stream] if beat.job == index)
+
+
 def lost_start_timeout_case(name, first, followers):
     """Job 0's first beat on its data stream has lost its start-of-job flag and the jobs after it
     take their data from the other stream, so only the input timeout can end job 0's wait. Its
@@ -2125,8 +2135,9 @@ def timeout_lost_start_mode_change_down(name):
 
 def late_timeout_case(name, position, reference):
     """Uplink jobs 0 and 1, with job 0's received vectors held from beat `position` on for 900
-    cycles, so INPUT_TIMEOUT 600 ends job 0's input there. The beats of job 0 that come later are
-    dropped while job 1 waits for its first beat."""
+    cycles, so INPUT_TIMEOUT 600 ends job 0's input there and cancels tag 0 on the stream. The
+    beats of job 0 that come later are dropped uncounted as they arrive, while job 1 waits for its
+    first beat."""
     result = new_case(name, "ci", input_timeout=TIMEOUT)
     rng = rng_of(name)
     epoch = Epoch()
@@ -2134,6 +2145,7 @@ def late_timeout_case(name, position, reference):
     epoch.add(uplink_small(rng, 1, first_bundle=6), rng)
     epoch.timeouts = {"rx": [position]}
     epoch.pauses = [("rx", position, TIMEOUT + 300, reference)]
+    epoch.ended = [("rx", position, job_beats(epoch, "rx", 0) - position)]
     result.epochs.append(epoch)
     return result
 
@@ -2149,8 +2161,8 @@ def timeout_cut_mid_re(name):
 @case()
 def timeout_late_first_beat(name):
     """Job 0's first beat comes 900 cycles after its descriptor read, so the timeout has zero-filled
-    job 0 and job 1 waits. The late first beat is a wrong-tag beat of job 1 (one tag error), and
-    job 0's other beats are dropped uncounted."""
+    job 0 and job 1 waits. Tag 0 is cancelled on the received-vector stream, so the late first beat
+    is dropped uncounted like job 0's other beats, and job 1 runs whole with no tag error."""
     return late_timeout_case(name, 0, 0)
 
 
@@ -2361,8 +2373,9 @@ def timeout_abort_leftover(name):
     among them, are released 20 cycles after job 2's descriptor read and dropped one a cycle ahead
     of job 2's beats. Job 2 could take a beat in each of those cycles, so they count toward its
     timeout: INPUT_TIMEOUT 600 zero-fills job 2 with flag bit 5 about 280 cycles before the drop
-    ends. Job 3 then waits behind it, drops the rest and job 2's beats, and counts one tag error
-    for job 2's late start beat. Job 1's start beat, of a cancelled tag, counts none."""
+    ends and cancels tag 2 on the stream. Job 3 then waits behind it and drops the rest, and job
+    2's beats, its start beat included, are dropped uncounted. Job 1's start beat, of a tag the
+    abort cancelled, counts no tag error either, so job 3 runs whole with none."""
     result = new_case(name, "ci", input_timeout=TIMEOUT, rx_gap=0)
     rng = rng_of(name)
     before = Epoch()
@@ -2377,6 +2390,7 @@ def timeout_abort_leftover(name):
     leftover = len(before.beats["rx"]) - kept
     after.pauses = [("rx", -leftover, 20, 0)]
     after.timeouts = {"rx": [0]}
+    after.ended = [("rx", 0, job_beats(after, "rx", 2))]
     result.epochs += [before, after]
     return result
 
@@ -2385,8 +2399,8 @@ def cancelled_timeout_case(name, rejected_res, before, after):
     """Uplink job 0, a rejected descriptor 1 (K = 0) whose received vectors are sent, and jobs 2
     and 3 fetched after RESTART. The rejected job's beats wait until `before` cycles after job 2's
     descriptor read and are dropped one a cycle while job 2 waits for its first beat, which comes
-    `after` cycles behind them. Job 2 is cut by the timeout before that beat, so the beat is a
-    wrong-tag beat of job 3."""
+    `after` cycles behind them. Job 2 is cut by the timeout before that beat, which cancels tag 2
+    on the stream, so job 2's beats are dropped uncounted and job 3 counts no tag error."""
     result = new_case(name, "ci", input_timeout=TIMEOUT, rx_gap=0, irq_recheck=1)
     rng = rng_of(name)
     epoch = Epoch()
@@ -2403,6 +2417,7 @@ def cancelled_timeout_case(name, rejected_res, before, after):
     if after > 0:
         epoch.pauses.append(("rx", resume, after, -1))
     epoch.timeouts = {"rx": [resume]}
+    epoch.ended = [("rx", resume, job_beats(epoch, "rx", 2))]
     result.epochs.append(epoch)
     return result
 
@@ -2420,6 +2435,111 @@ def timeout_cancelled_count_held(name):
     """400 idle cycles before the rejected job's 80 beats and 400 after them. The drop neither
     holds nor restarts the count, which reaches 600 about 120 cycles into the second gap."""
     return cancelled_timeout_case(name, 40, 400, 400)
+
+
+# Left-over input of an ended job. The ended job has index 0, jobs of the other direction fill
+# the rest of the ring, and the next job of the ended job's direction has index 0 again, so it
+# takes the ended job's tag back. Its descriptor is posted only once the ended job's first beat
+# on its data stream has been on offer for LEFTOVER_HOLD cycles, and its own beats are sent
+# LEFTOVER_AFTER cycles after its descriptor read, as the interface specification asks of
+# software under Cancelled tags.
+LEFTOVER_HOLD = 300
+LEFTOVER_AFTER = 20
+
+
+def leftover_down(rng, index, bundle=0, **fields):
+    return downlink(rng, index, layers=2, iterations=3, antennas=16, bundle_size=2, bundle_count=1, symbols=2,
+                    first_bundle=144 + bundle, **fields)
+
+
+def leftover_up(rng, index, bundle=0, **fields):
+    return uplink(rng, index, layers=2, iterations=2, antennas=16, bundle_size=2, bundle_count=1, symbols=2,
+                  first_bundle=bundle, **fields)
+
+
+def leftover_case(name, kind, ended_maker, between_maker, ring):
+    """kind is abort, reject or timeout"""
+    result = new_case(name, "ci", desc_size=ring)
+    rng = rng_of(name)
+    ended = ended_maker(rng, 0, **({"raw_iterations": 0} if kind == "reject" else {}))
+    between = [between_maker(rng, index, bundle=index) for index in range(1, ring)]
+    again = ended_maker(rng, 0, bundle=ring)
+    data = "rx" if ended.uplink else "sym"
+    if kind == "abort":
+        aborted = Epoch()
+        aborted.add(ended, rng, send=False)
+        result.epochs.append(aborted)
+        epoch = Epoch(kind="abort", at=("cycle", 0, 0, 0, 200))
+        epoch.add_beats(ended, rng)
+    else:
+        epoch = Epoch()
+        epoch.add(ended, rng)
+    ended_beats = {stream: len(epoch.beats[stream]) for stream in ("chan", data)}
+    for job in between:
+        epoch.add(job, rng)
+    own = {stream: len(epoch.beats[stream]) for stream in ("chan", data)}
+    epoch.add(again, rng)
+    reference = len(epoch.jobs) - 1
+    epoch.pauses = [(stream, position, LEFTOVER_AFTER, reference) for stream, position in own.items()]
+    if kind == "reject":
+        epoch.pauses += [("chan", 0, 100, 0), (data, 0, 100, 0)]
+    if kind == "timeout":
+        epoch.pauses.append((data, 0, 500, 0))
+        epoch.timeouts = {data: [0]}
+        epoch.timeout_writes = [(data, 0, 30, 0, 100), (data, 0, 400, 0, 0)]
+        epoch.ended = [(data, 0, ended_beats[data])]
+    else:
+        epoch.ended = [(stream, 0, count) for stream, count in ended_beats.items()]
+    result.knobs.update(late_desc=reference, late_desc_epoch=1 if kind == "abort" else 0,
+                        late_desc_stream=STREAM_INDEX[data], late_desc_beat=0, late_desc_delay=LEFTOVER_HOLD)
+    result.epochs.append(epoch)
+    return result
+
+
+@case()
+def tag_leftover_abort(name):
+    """DESC_SIZE 2. Downlink job 0 is aborted before any of its input arrives, and its channel and
+    layer symbols come after ABORT_DONE, where they are dropped as beats of a cancelled tag. Uplink
+    job 1 runs, then downlink job 0 again, computed from its own layer symbols."""
+    return leftover_case(name, "abort", leftover_down, leftover_up, 2)
+
+
+@case()
+def tag_leftover_abort_ring4(name):
+    """As tag_leftover_abort with DESC_SIZE 4 and three uplink jobs between"""
+    return leftover_case(name, "abort", leftover_down, leftover_up, 4)
+
+
+@case()
+def tag_leftover_abort_up(name):
+    """As tag_leftover_abort for an aborted uplink job whose received vectors come after
+    ABORT_DONE, with a downlink job between"""
+    return leftover_case(name, "abort", leftover_up, leftover_down, 2)
+
+
+@case()
+def tag_leftover_reject(name):
+    """DESC_SIZE 2. Downlink descriptor 0 is rejected (K = 0) and its input comes 100 cycles after
+    its read. DESC_CONS is moved to 1 and RESTART written, uplink job 1 runs, then a valid downlink
+    job 0, computed from its own layer symbols."""
+    return leftover_case(name, "reject", leftover_down, leftover_up, 2)
+
+
+@case()
+def tag_leftover_timeout(name):
+    """DESC_SIZE 2. INPUT_TIMEOUT is written to 100 after downlink job 0 is accepted and back to 0
+    later. Job 0's channel is sent and its layer symbols are held, so the timeout zero-fills it
+    (flag bit 5) and cancels tag 0 on the layer-symbol stream. Its layer symbols then come and are
+    dropped uncounted. Uplink job 1 runs, then downlink job 0 again, computed from its own layer
+    symbols."""
+    return leftover_case(name, "timeout", leftover_down, leftover_up, 2)
+
+
+@case()
+def tag_leftover_timeout_up(name):
+    """As tag_leftover_timeout for uplink job 0, whose received vectors come after the timeout,
+    with DESC_SIZE 4 and three downlink jobs between"""
+    return leftover_case(name, "timeout", leftover_up, leftover_down, 4)
 
 
 @case()
