@@ -18,8 +18,11 @@ with the eight lanes as black boxes. Both use the stock flow's hierarchical
 synthesis with the RAM macros as black boxes, and OpenSTA then times each
 netlist before placement, with the lane linked into the top level as its
 own timing model. The resizer fixes slew and capacitance by resizing but
-inserts no buffers without placement, and the reset networks are left to
-the routed blocks. The lane is driven by registers at the top level, so it
+inserts no buffers without placement, so the recovery and removal checks
+of the asynchronous reset pins are left to the layout, where the reset tree
+is built. Every data path is timed, among them the paths from the reset
+synchronizer's port enable, a register of its own beside the one that
+drives the reset net, through the port gating to the ports. The lane is driven by registers at the top level, so it
 is timed alone with the layout's minimum input delay (30 ps).
 ``make synth-unit SYNTH_TOP=<module>`` times one unit alone at the default
 size, and ``INPUT_MIN`` sets its minimum input delay. ``make synth-report``
