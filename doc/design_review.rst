@@ -356,3 +356,23 @@ and 1.5 ns for a 16 x 16 multiply, and compared with the synthesis figures
        ``ldg_lane_result`` against the job) can fail and are kept as they
        are.
      - none needed
+   * - DR23
+     - An aborted, rejected or timed-out job's input arrives after the job
+       has ended, while no job of its stream is accepted, so its first beat
+       waits at the port. Jobs of the other direction run, and the ring
+       brings the tag back. The next job of that stream with the same tag
+       takes the waiting beats as its own data, and every output beat of
+       it is wrong, with nothing in its record to show it.
+     - high
+     - A tag is cancelled per stream: on all three by an abort or a
+       rejection, and on its own stream by the input timeout. Every beat of
+       a cancelled tag is dropped as it arrives, with or without sof and
+       with or without a current job. Software must send a later job with
+       that tag no input before its descriptor is accepted (Interface
+       specification, Cancelled tags).
+     - top-level cases ``tag_leftover_abort``,
+       ``tag_leftover_abort_ring4``, ``tag_leftover_abort_up``,
+       ``tag_leftover_reject``, ``tag_leftover_timeout`` and
+       ``tag_leftover_timeout_up``, and the ingress unit cases
+       ``cancelled_start_no_job``, ``held_start_rejected_no_job``,
+       ``cancel_boundary_rx`` and ``timeout_late_first_rx``
