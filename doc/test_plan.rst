@@ -923,12 +923,13 @@ cannot place a beat inside a stall of the block.
 In the two reset cases the testbench reads IRQ_STATUS just before it
 asserts the reset, because a timeout shortly before a reset leaves no
 record. The eight cases from ``timeout_lowered_above_count`` on are in the
-``ci`` group. The five up to ``timeout_reset_after_cut`` pass on the current
-RTL. ``timeout_abort_leftover``, ``timeout_cancelled_leftover`` and
-``timeout_cancelled_count_held`` fail on it, as ``timeout_late_first_beat``
-does, because its ingress takes the timed-out job's late first beat as a
-wrong-tag beat of the next job, whose record then shows one tag error and
-flag bit 1 that the model does not expect. The eight cases were run against
+``ci`` group and pass on the current RTL, as ``timeout_late_first_beat``
+does. On an ingress that does not cancel a timed-out job's tag,
+``timeout_abort_leftover``, ``timeout_cancelled_leftover``,
+``timeout_cancelled_count_held`` and ``timeout_late_first_beat`` fail,
+because it takes the late first beat as a wrong-tag beat of the next job,
+whose record then shows one tag error and flag bit 1 that the model does
+not expect. The eight cases were run against
 faults planted in a copy of the RTL, which are not part of the mutant
 table, and every row gives the cases that failed. For the three left-over
 cases those runs used the expectation that the late first beat counts one
@@ -1061,13 +1062,14 @@ symbols).
      - as above for uplink job 0, whose received vectors are held, with
        DESC_SIZE 4 and downlink jobs 1 to 3 between
 
-The six cases are in the ``ci`` group and fail on the current RTL. The
-ended job's first beat on its RE stream waits at the port while no job of
-that stream is accepted, and the job that takes the tag back takes it and
-the beats behind it as its own, so every output beat of that job differs.
-With the ended job's beats sent without a start-of-job flag and with a tag
-that no job uses, and left unmarked, each case passed on the current RTL,
-which checks the rest of its stimulus. That variant is not in the suite.
+The six cases are in the ``ci`` group and pass on the current RTL. On an
+ingress that lets the ended job's first beat wait at the port while no job
+of its stream is accepted, each fails: the job that takes the tag back
+takes that beat and the beats behind it as its own, so every output beat of
+that job differs. With the ended job's beats sent without a start-of-job
+flag and with a tag that no job uses, and left unmarked, each case passed on
+that ingress too, which checks the rest of its stimulus. That variant is not
+in the suite.
 
 Ring sizes
 ----------
