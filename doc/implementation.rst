@@ -50,34 +50,16 @@ beside the macros, one copy per group of four macros, and the reorder
 buffer's path from its head pointer to the read enables ends at those
 registers.
 
-``make synth`` passes on commit 604ebac. Setup is met everywhere, and the
-only hold misses are the counted ones, 7,243 pins (14,485 paths) at the top
-level and 4,096 pins (6,144 paths) in the lane, at worst -2.3 ps. No net
-other than clock and reset has more than 130 loads. Before buffering the
-reset net has 19,752 loads at the top level and 2,287 in the lane. The
-reorder buffer's address pins pass hold with +81.3 ps from other units. The
-run took 1 hour 48 minutes on an 8-core machine beside the channel buffer's
-layout and a gate-level synthesis. The lane's synthesis and its two corners
-took about 30 minutes, the top level's synthesis 85 minutes, and the top
-level's two corners 20 minutes at 5.6 GB each.
-
-``make synth`` has not been run since. The ingress (the stream rules in the
-Errors section of the Interface specification) and the job engine (a saturating
-cycles field, one incrementer per stream, and the record writer offering its
-first data beat with the address) were timed alone on later commits. The
-ingress has about 850 ps less setup slack than at the top level on 604ebac,
-the depth of the cancelled-tag look-up and of the framing count that an
-early TLAST adds. Its worst path runs from the rx tag port through that
-look-up and count into the job's framing_errors, beside the item valid and
-TREADY rather than in series with them, and its worst path from port to
-port has +643.3 ps. The job engine meets hold only with the layout's
-minimum input delay. Without it, four register inputs driven straight from
-the input ``start_beat_i`` miss hold by 4.3 ps, and at the top level the
-ingress's registers drive them. Both units have changed again since their
-runs (the input timeout's register, interrupt and ports, and the DESC_SIZE
-check). The lane has since been split into more layout parts with its logic
-unchanged, which a Yosys equivalence check of the old and new ``ldg_lane``
-at 4 and 16 antennas showed (the check is not committed).
+``make synth`` passes on commit fb9de34. Setup is met everywhere, with
++505.4 ps at worst in the ingress, and the only hold misses are the counted
+ones, 7,243 pins (14,485 paths) at the top level and 2,048 pins (4,096
+paths) in the lane, at worst -2.3 ps. The paths from the reset
+synchronizer's port enable to the ports are timed with the other outputs
+(+1,370.4 ps setup, +15.4 ps hold over all outputs). No net other than
+clock and reset has more than 130 loads. Before buffering the reset net has
+20,378 loads at the top level and 2,415 in the lane. The run took 65
+minutes on an 8-core machine beside top-level simulations and a second
+synthesis, with a peak of about 22 GB for both together.
 
 In the table, "from other units" is the worst path that crosses the unit's
 boundary, and for a lane part the worst path that crosses the part's.
@@ -97,173 +79,189 @@ the reorder buffer and fakeregfile_32x46 elsewhere.
      - hold BC (ps)
      - run
    * - top level
-     - 12,413,985
-     - 1,681,724
-     - 1,200 (541,814 um^2)
-     - +910.6 (dispatcher)
+     - 12,421,921
+     - 1,682,708
+     - 1200 (541,818 um^2)
+     - +505.4 (ingress)
      -
      - no failing endpoint outside the counted class
-     - 604ebac, ``make synth``
+     - fb9de34, ``make synth``
+   * - reset synchronizer
+     - 3
+     - 1
+     - 0
+     - +2,847.2
+     -
+     - +34.5
+     - fb9de34, ``make synth``
    * - job engine
-     - 26,210
-     - 3,806
+     - 28,383
+     - 3,882
      - 0
-     - +1,479.2
-     - +1,479.2
-     - +2.3
-     - 604ebac, ``make synth``
+     - +1,258.2
+     - +1,258.2
+     - +2.9
+     - fb9de34, ``make synth``
    * - ingress
-     - 73,302
-     - 8,163
+     - 77,500
+     - 8,698
      - 0
-     - +1,433.4
-     - +1,433.4
-     - +2.1
-     - 604ebac, ``make synth``
+     - +505.4
+     - +505.4
+     - +2.3
+     - fb9de34, ``make synth``
    * - channel buffer
-     - 215,005
-     - 31,034
+     - 213,637
+     - 30,795
      - 160
-     - +1,700.9
-     - +1,700.9
+     - +1,395.4
+     - +1,395.4
      - +1.3
-     - 604ebac, ``make synth``
+     - fb9de34, ``make synth``
    * - dispatcher
-     - 49,237
-     - 6,946
+     - 48,992
+     - 6,904
      - 0
-     - +910.6
-     - +1,292.9
+     - +762.3
+     - +799.0
      - +35.6
-     - 604ebac, ``make synth``
+     - fb9de34, ``make synth``
    * - each of 8 lanes, at the top level
-     - 1,416,928
-     - 192,490
+     - 1,416,943
+     - 192,542
      - 114
-     - +2,020.8 or more
-     - +2,020.8 or more
+     - +2,040.0 or more
+     - +2,040.0 or more
      - +30.4
-     - 604ebac, ``make synth``
+     - fb9de34, ``make synth``
    * - reorder buffer
-     - 83,341
-     - 12,755
+     - 83,326
+     - 12,760
      - 82
-     - +1,861.0
-     - +1,861.0
+     - +1,820.6
+     - +1,820.6
      - -2.3 (write data, counted apart)
-     - 604ebac, ``make synth``
+     - fb9de34, ``make synth``
    * - output side
-     - 631,434
-     - 79,095
+     - 634,504
+     - 79,333
      - 46
-     - +1,194.6
-     - +1,300.4
+     - +1,129.7
+     - +1,166.5
      - -2.3 (write data, counted apart)
-     - 604ebac, ``make synth``
+     - fb9de34, ``make synth``
    * - paths to the top level's outputs
      -
      -
      -
-     - +1,334.8
+     - +1,370.4
      -
-     - +19.2
-     - 604ebac, ``make synth``
+     - +15.4
+     - fb9de34, ``make synth``
    * - lane alone
-     - 1,416,928
-     - 192,490
-     - 114
-     - +1,277.6 (coordinate update)
+     - 1,416,943
+     - 192,542
+     - 114 (9,395 um^2)
+     - +1,277.5 (coordinate update)
      -
-     - +20.0 outside the counted class
-     - 604ebac, ``make synth``
+     - no failing endpoint outside the counted class
+     - fb9de34, ``make synth``
    * - lane: inner product
-     - 612,145
+     - 610,752
      -
      -
-     - +1,604.5
-     - +2,523.4
+     - +1,539.5
+     - +2,520.0
      - +30.8
-     - 604ebac, ``make synth``
+     - fb9de34, ``make synth``
    * - lane: residual update
-     - 580,991
+     - 581,984
      -
      -
      - +1,550.1
      - +1,550.1
      - +36.7
-     - 604ebac, ``make synth``
+     - fb9de34, ``make synth``
    * - lane: result path
-     - 63,170
+     - 63,890
      -
      -
      - +2,131.3
      - +2,131.3
      - +46.9
-     - 604ebac, ``make synth``
-   * - lane: column, vector and z delays
-     - 57,344
+     - fb9de34, ``make synth``
+   * - lane: vector delay
+     - 30,720
      -
      -
-     - +2,654.6
-     - +2,654.6
+     - +2,669.5
+     - +2,669.5
      - +36.7
-     - 604ebac, ``make synth``
+     - fb9de34, ``make synth``
    * - lane: preprocessing post-path
-     - 25,391
+     - 25,437
      -
      -
-     - +1,376.9
-     - +1,425.1
+     - +1,494.8
+     - +1,521.9
      - +30.8
-     - 604ebac, ``make synth``
+     - fb9de34, ``make synth``
    * - lane: coordinate update
-     - 16,997
+     - 17,007
      -
      -
-     - +1,277.6
-     - +1,277.6
+     - +1,277.5
+     - +1,277.5
      - +30.8
-     - 604ebac, ``make synth``
-   * - lane: column store
-     - 30
+     - fb9de34, ``make synth``
+   * - lane: fill row and layer tables
+     - 40,246
      -
-     - 45 (15 slices of 3)
-     - +1,938.3
-     - +1,938.3
-     - -1.3 (write data, counted apart)
-     - 604ebac, ``make synth``
-   * - lane: symbol and z stores
-     - 4
      -
-     - 24
-     - +2,409.5
-     - +2,409.5
-     - +30.4
-     - 604ebac, ``make synth``
+     - +1,381.7
+     - +1,381.7
+     - +22.1
+     - fb9de34, ``make synth``
+   * - lane: column, symbol and z stores
+     - 28,311
+     -
+     - 69
+     - +2,018.9
+     - +2,018.9
+     - +13.8
+     - fb9de34, ``make synth``
    * - lane: rx queue
      - 12
      -
      - 45
-     - +2,290.4
+     - +1,803.9
      -
      - -2.3 (write data, counted apart)
-     - 604ebac, ``make synth``
-   * - lane: glue, tags, entry delay
-     - 60,844
+     - fb9de34, ``make synth``
+   * - lane: pass tags
+     - 294
      -
      -
-     - +2,073.8
-     - +2,389.0
+     - +2,398.9
+     -
+     - +30.8
+     - fb9de34, ``make synth``
+   * - lane: glue and entry delay
+     - 18,290
+     -
+     -
+     - +1,581.8
+     - +2,881.4
      - +20.0
-     - 604ebac, ``make synth``
+     - fb9de34, ``make synth``
    * - paths to the lane's outputs
      -
      -
      -
-     - +1,572.8
+     - +1,643.4
      -
      - +39.9
-     - 604ebac, ``make synth``
+     - fb9de34, ``make synth``
    * - channel buffer alone (288 bundles), on the RTL before the register
        copies
      - 285,484
@@ -273,23 +271,6 @@ the reorder buffer and fakeregfile_32x46 elsewhere.
      -
      - +1.3
      - 81d510c, ``make synth-unit SYNTH_TOP=ldg_chan_buf``
-   * - job engine alone, 30 ps minimum input delay
-     - 28,281
-     -
-     - 0
-     - +1,366.0
-     -
-     - +25.7
-     - 5deb123, ``INPUT_MIN=30 make synth-unit SYNTH_TOP=ldg_job_engine``
-   * - ingress alone, no minimum input delay / 30 ps
-     - 74,334
-     -
-     - 0
-     - +586.8
-     -
-     - +2.3 / +32.3
-     - d82dc4f, ``make synth-unit SYNTH_TOP=ldg_ingress``, with
-       ``INPUT_MIN=30`` for the second hold figure
    * - reorder buffer alone
      - 83,670
      -

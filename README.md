@@ -25,8 +25,8 @@ Release 1.0 is not marked. The ID register reads 0x4C440100 (version 1.0).
 Every feature of the requirements is built, every lane part is routed
 clean, and the netlist of the whole block passes its top-level case and
 leaves reset from X. The channel buffer routes with no DRC violation but
-misses hold at the fast corner by 24.6 ps, and `make synth` has not run on
-the current RTL (Known issues).
+misses hold at the fast corner by 24.6 ps (Known issues). `make synth`
+passes on the current RTL.
 
 ## Features
 
@@ -102,9 +102,8 @@ checks each output bit against the model.
 | ordering and channel ownership | proved | by induction (depths 2 and 8) with the abort inactive, bounded with it free (ordering 38, ownership 16, drain 32 and 22) | 3a18831 | `make formal` |
 | progress of an admitted RE | proved within a bound | four stage bounds by induction (depth 2), no end-to-end bound | 3a18831 | `make formal` |
 | random soak | | `soak_000` to `soak_999` pass, 778 s with `SOAK_JOBS=4` | f97f83d | `make soak` |
-| full design, worst setup at WC before placement | >= 0 ps at 3.0 ns | +910.6 ps top level (dispatcher), +1,277.6 ps lane alone | 604ebac | `make synth` |
-| the same, worst hold at BC | >= 0 ps | passes outside the counted class (register to macro write data, worst -2.3 ps) | 604ebac | `make synth` |
-| ingress and job engine alone, worst setup at WC | >= 0 ps at 3.0 ns | +586.8 ps and +1,366.0 ps | d82dc4f, 5deb123 | `make synth-unit` |
+| full design, worst setup at WC before placement | >= 0 ps at 3.0 ns | +505.4 ps top level (ingress), +1,277.6 ps lane alone, +1,370.4 ps to the outputs | fb9de34 | `make synth` |
+| the same, worst hold at BC | >= 0 ps | passes outside the counted class (register to macro write data, worst -2.3 ps) | fb9de34 | `make synth` |
 | coordinate update, pass tags, rx queue, inner product, residual update, post-path, result path, each at 4 antennas (`LDG_CFG_PNR_LANE`) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | each passes | 370089b, a40e9e6, 370089b, 5844d21, 83a257f, 83a257f, 5844d21 | `make pnr-lane-<part>` |
 | rest of the lane, 4 antennas | the same | passes, setup +1,373.7 ps, hold +13.1 ps (BC) | 738373b | `make pnr-lane-rest` |
 | fill row and layer tables, 4 antennas | the same | passes, setup +1,464.4 ps (WC), hold +19.6 ps (BC) | fcd9e89 | `make pnr-lane-tables` |
@@ -117,9 +116,8 @@ checks each output bit against the model.
 ## Known issues
 
 - Bundles of 1 and 2 subcarriers miss 0.31 RE/cycle, and 4 subcarriers miss it with streamed slots, because every visit needs its own fill through the channel buffer's one port. With slots of 14 symbols x 96 bundles (`make perf`, 6fb7794), 1, 2 and 4 subcarriers give 0.0813, 0.1602 and 0.3142 RE/cycle preloaded, 0.0784, 0.1543 and 0.3023 over three streamed slots on shared bundle indices, and 0.0791, 0.1571 and 0.3078 on disjoint ones.
-- Hold before the clock tree misses by up to 2.3 ps at register-file write data (7,243 pins at the top level, 4,096 in the lane), because 50 ps of macro hold meets about 47.7 ps of clock-to-output. `make synth` counts them apart for the layout's hold repair, but no layout of the full design shows it.
+- Hold before the clock tree misses by up to 2.3 ps at register-file write data (7,243 pins at the top level, 2,048 in the lane (`make synth`, fb9de34)), because 50 ps of macro hold meets about 47.7 ps of clock-to-output. `make synth` counts them apart for the layout's hold repair, but no layout of the full design shows it.
 - The channel buffer misses hold at BC by 24.6 ps (total -177.2 ps) from the RAM wrapper's write-data registers to the macros, because the clock tree reaches the macros about 75 ps after those registers and the hold repair's 20 ps margin was lost on the routed wires. It was run twice on its die sized to the RAM array, and the 50 ps margin that let the stores pass has not been tried on it (Implementation, Place and route).
-- `make synth` has not run on the current RTL, because the channel buffer's layout held the machine's memory. The input timeout (ingress), the ring-size check (registers) and the new ABORT_DONE rule (job engine) came after its commit 604ebac, and the ingress and job engine were timed alone on earlier commits with +586.8 ps and +1,366.0 ps.
 - The context sequencer's check that no RE is pushed during an abort and the quarter tracker's check that an allocation and a use never meet cannot fail on their own, because they restate rules of the admission.
 - A planted fault that counts an aborted job as recorded when its record write starts passes the engine testbench, because ABORT_DONE also waits for an idle record writer (worked out cycle by cycle, not proved).
 - An early ABORT_DONE while ARVALID or AWVALID waits is caught by the engine testbench alone, because the engine's assertion counts a burst as open only from its address handshake.
