@@ -116,7 +116,7 @@ checks each output bit against the model.
 ## Known issues
 
 - Bundles of 1 and 2 subcarriers miss 0.31 RE/cycle, and 4 subcarriers miss it with streamed slots, because every visit needs its own fill through the channel buffer's one port. With slots of 14 symbols x 96 bundles (`make perf`, 6fb7794), 1, 2 and 4 subcarriers give 0.0813, 0.1602 and 0.3142 RE/cycle preloaded, 0.0784, 0.1543 and 0.3023 over three streamed slots on shared bundle indices, and 0.0791, 0.1571 and 0.3078 on disjoint ones.
-- Hold before the clock tree misses by up to 2.3 ps at register-file write data (7,243 pins at the top level, 2,048 in the lane (`make synth`, fb9de34)), because 50 ps of macro hold meets about 47.7 ps of clock-to-output. `make synth` counts them apart for the layout's hold repair, but no layout of the full design shows it.
+- Hold before the clock tree misses by up to 2.3 ps at register-file write data (7,243 pins at the top level and 2,048 in the lane on fb9de34), because 50 ps of macro hold meets about 47.7 ps of clock-to-output. `make synth` counts them apart for the layout's hold repair, but no layout of the full design shows it.
 - The channel buffer misses hold at BC by 24.6 ps (total -177.2 ps) from the RAM wrapper's write-data registers to the macros, because the clock tree reaches the macros about 75 ps after those registers and the hold repair's 20 ps margin was lost on the routed wires. It was run twice on its die sized to the RAM array, and the 50 ps margin that let the stores pass has not been tried on it (Implementation, Place and route).
 - The context sequencer's check that no RE is pushed during an abort and the quarter tracker's check that an allocation and a use never meet cannot fail on their own, because they restate rules of the admission.
 - A planted fault that counts an aborted job as recorded when its record write starts passes the engine testbench, because ABORT_DONE also waits for an idle record writer (worked out cycle by cycle, not proved).
