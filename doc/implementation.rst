@@ -572,6 +572,10 @@ block build, the testbench build, ``gates_mmse_short`` and the reset check
 then took 24 minutes 19 seconds on six shared cores, with at most 3.5 GB
 for one Verilator run (the precoder output block) and 13.2 GB for the
 Icarus compile of the reset check.
+On commit 4e07d4a, with the current RTL, ``make pnr-gates-top`` passes
+again: synthesis took 68 minutes at about 4.4 GB beside ``make synth`` and
+``make ci``, and the block build, testbench build, ``gates_mmse_short`` and
+the reset check 27 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -585,12 +589,12 @@ Icarus compile of the reset check.
    * - ``ldg_top`` at ``LDG_CFG_GATES``
      - ``gates_mmse_short`` in Verilator
      - passes, every LLR and the completion record matching the model
-     - 78ee367
+     - 4e07d4a
      - ``make pnr-gates-top``
    * - ``ldg_top`` at ``LDG_CFG_GATES``
      - reset from X in Icarus
      - every control output known
-     - 78ee367
+     - 4e07d4a
      - ``make pnr-gates-top``
    * - channel buffer, 32 bundles, 32 antennas
      - channel-buffer testbench in Verilator

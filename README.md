@@ -109,7 +109,7 @@ checks each output bit against the model.
 | fill row and layer tables, 4 antennas | the same | passes, setup +1,464.4 ps (WC), hold +19.6 ps (BC) | fcd9e89 | `make pnr-lane-tables` |
 | column, symbol and z stores, 4 antennas | the same | passes, setup +855.2 ps (WC), hold +13.9 ps (BC) | cad6720 | `make pnr-lane-stores` |
 | channel buffer, 32 bundles, 16 antennas | the same | misses hold at BC by 24.6 ps (RAM write data); every net routed, no DRC violation, setup +560.1 ps (WC), hold +11.0 ps (WC) | 78ee367 | `make pnr-chan-buf` |
-| `ldg_top` netlist at `LDG_CFG_GATES`, case `gates_mmse_short` and reset from X | passes one top-level test, every control output known | passes, every control output known | 78ee367 | `make pnr-gates-top` |
+| `ldg_top` netlist at `LDG_CFG_GATES`, case `gates_mmse_short` and reset from X | passes one top-level test, every control output known | passes, every control output known | 4e07d4a | `make pnr-gates-top` |
 | channel buffer netlist at 16 antennas, its testbench and reset from X | every control output known | 260 of 260 checks, every control output known | 78ee367 | `make pnr-gates-chan-buf` |
 | lane parts' netlists at 4 antennas, reset from X | every control output known | known in the coordinate update and rx queue, inner product and result path, post-path, layer tables, rest of the lane | 83a257f, 5844d21, 83a257f, fcd9e89, 738373b | `make pnr-gates`, `make pnr-gates-lane-<part>` |
 
